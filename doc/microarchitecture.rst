@@ -1,0 +1,125 @@
+..
+   ==========================================================================
+   microarchitecture.rst : unit boundaries, internal buses and timing
+   ==========================================================================
+
+##################################
+Dubreka-CJT Microarchitecture
+##################################
+
+1. Units
+========
+
+``dbk_top`` instantiates the units below, each in its own folder under
+``rtl/`` with its own file list. Every unit runs on ``clk_i`` and the
+synchronized core reset, except the APB half of ``dbk_ctrl``.
+
+.. table:: Units
+
+   ================  ===========================================================
+   Unit              Function
+   ================  ===========================================================
+   dbk_ctrl          APB4 bridge, register bus master, timing, counters, run states
+   dbk_link_rx       Lane receivers, frame slots, alignment, lane counters
+   dbk_tower_cal     Calibration tables, assembly buffer, stream register
+   dbk_tower_stream  Row-group stream of the calibrated array
+   dbk_egamma        Electron/photon finder, 2x2 tile candidates
+   dbk_jet           Jet finder, 4x4 tile candidates, pile-up subtraction
+   dbk_pileup        Row densities and per-row subtraction terms
+   dbk_sorter        Feed-forward partial sorting network (two instances)
+   dbk_esums         ET, HT, Ex and Ey
+   dbk_out_fmt       Output lane frames and the readout record
+   dbk_readout       Latency buffer, derandomizer, AXI4-Stream serializer
+   dbk_spy           Input and output spies, playback
+   ================  ===========================================================
+
+2. Register Bus
+===============
+
+``dbk_ctrl`` is the only master of the internal register bus. A request is a
+one-cycle pulse of ``valid`` in ``reg_req_t``. The address, write flag, data and
+strobes stay stable from that pulse until the response. Every unit decodes its
+own address ranges and answers each request in its ranges exactly once, with a
+one-cycle pulse of ``ready`` in ``reg_rsp_t``, no earlier than the cycle after
+the request. ``error`` and ``rdata`` are valid with ``ready``. A unit drives an
+all-zero response at every other time, and the top ORs the responses of all
+units. ``dbk_ctrl`` rejects unmapped addresses, physics writes outside IDLE and
+accesses during core reset itself and sends no request for them. Range checks
+and read-only checks inside a range are made by the owning unit.
+
+.. table:: Address ranges by unit
+
+   ================  =========================================================
+   Unit              Ranges
+   ================  =========================================================
+   dbk_ctrl          0x00000-0x000FF, 0x01000-0x0103F
+   dbk_readout       0x00100-0x001FF, 0x01180-0x011BF
+   dbk_spy           0x00200-0x002FF, 0x40000-0x5FFFF, 0x60000-0x63FFF
+   dbk_link_rx       0x00800-0x00FFF, 0x01040-0x0107F
+   dbk_egamma        0x01080-0x010BF
+   dbk_jet           0x010C0-0x010FF
+   dbk_pileup        0x01100-0x0113F
+   dbk_esums         0x01140-0x0117F, 0x04000-0x040FF
+   dbk_tower_cal     0x02000-0x03FFF
+   ================  =========================================================
+
+Physics registers keep a shadow and an active copy. The shadow is written by
+the bus and read back. The active copy drives the logic and is loaded from the
+shadow in the cycle of ``cfg_commit``, a one-cycle pulse from ``dbk_ctrl``.
+``cnt_clear`` is a one-cycle pulse that clears every error counter.
+
+3. Crossing Schedule
+====================
+
+``dbk_ctrl`` registers the timing port and drives ``xing_start`` for one cycle
+at phase 0 of every crossing, with ``xing_tag`` (data BCN, data orbit and
+sequence number). It also drives ``phase`` (0 to 8).
+
+``dbk_link_rx`` delivers the aligned words of a crossing on nine consecutive
+cycles (``align_valid``, ``align_word`` 0 to 8, ``align_data``), with the
+crossing's tag, and the failed-lane mask together with word 8 (``align_last``).
+The cycle of ``align_last`` is T0.
+
+``dbk_tower_cal`` calibrates each word as it arrives and loads the stream
+register with the whole array and its tag and mask, pulsing ``tower_valid``.
+The stream register stays stable for at least nine cycles.
+
+``dbk_tower_stream`` then sends the row groups 0 to NUM_GROUPS - 1 and the
+all-zero flush group on consecutive cycles (``rows_valid``, ``rows_group``,
+``rows_first`` on group 0, ``rows_flush`` on the flush group), each group four
+rows of PHI towers, element 0 being row 4g. Two idle cycles follow.
+
+The finders consume the stream and emit one batch of candidates per core row
+group, in group order, each with a valid pulse. A jet batch holds the
+JET_BATCH tiles of one tile row and a cluster batch the EG_BATCH tiles of two
+tile rows, element i being tile b * BATCH + i. An empty tile is the all-zero
+object. ``dbk_sorter`` derives the tile index of a candidate from its batch and
+position and pulses its valid with the sorted list. ``dbk_esums`` pulses its
+valid with the four sums.
+
+``dbk_out_fmt`` captures each result on its valid and starts the output frame
+OUT_START_DELAY cycles after ``rows_first``, so every crossing leaves at the
+same cycle whatever the data. It checks by assertion that every result of a
+crossing arrived inside its window.
+
+4. Latency Budget
+=================
+
+The budget below counts cycles after T0 at the default build. Each pipeline
+stage holds one carry-propagate add of up to 32 bits, one multiplier, or two
+compare-select levels.
+
+.. table:: Latency budget
+
+   ==============================================  ======
+   Stage                                           Ends
+   ==============================================  ======
+   Calibration of word 8, stream register load     T0+4
+   Row groups and flush group sent                 T0+11
+   Electron/photon batches                         T0+18
+   Pile-up terms of the last rows                  T0+18
+   Jet batches with subtraction                    T0+20
+   Jet sorter                                      T0+26
+   Cluster sorter                                  T0+29
+   First output word                               T0+31
+   ==============================================  ======

@@ -1,0 +1,261 @@
+// ============================================================================
+// dbk_pkg.sv : shared parameters, types and frame layouts
+// ============================================================================
+
+`ifndef DBK_CORE_ETA
+`define DBK_CORE_ETA 16
+`endif
+`ifndef DBK_CORE_PHI
+`define DBK_CORE_PHI 32
+`endif
+`ifndef DBK_JET_WINDOW
+`define DBK_JET_WINDOW 9
+`endif
+`ifndef DBK_NUM_OBJECTS
+`define DBK_NUM_OBJECTS 16
+`endif
+
+package dbk_pkg;
+
+  // --------------------------------------------------------------------------
+  // Build parameters
+  // --------------------------------------------------------------------------
+  localparam int CORE_ETA    = `DBK_CORE_ETA;
+  localparam int CORE_PHI    = `DBK_CORE_PHI;
+  localparam int JET_WINDOW  = `DBK_JET_WINDOW;
+  localparam int NUM_OBJECTS = `DBK_NUM_OBJECTS;
+
+  // --------------------------------------------------------------------------
+  // Tower array
+  // --------------------------------------------------------------------------
+  localparam int HALO          = 4;
+  localparam int ETA           = CORE_ETA + 2 * HALO;
+  localparam int PHI           = CORE_PHI + 2 * HALO;
+  localparam int NUM_TOWERS    = ETA * PHI;
+  localparam int ETA_W         = $clog2(ETA);
+  localparam int PHI_W         = $clog2(PHI);
+  localparam int RASTER_W      = $clog2(NUM_TOWERS);
+  localparam int JET_HALF      = (JET_WINDOW - 1) / 2;
+
+  // --------------------------------------------------------------------------
+  // Link frames
+  // --------------------------------------------------------------------------
+  localparam int WORD_W          = 64;
+  localparam int WORDS_PER_FRAME = 9;
+  localparam int TOWERS_PER_WORD = 3;
+  localparam int TOWERS_PER_LANE = WORDS_PER_FRAME * TOWERS_PER_WORD;
+  localparam int NUM_LANES       = (NUM_TOWERS + TOWERS_PER_LANE - 1) / TOWERS_PER_LANE;
+  localparam int WORD_IDX_W      = 4;
+  localparam int RAW_W           = 10;
+  localparam int SLOT_W          = 2 * RAW_W;
+  localparam int NIBBLE_LSB      = 60;
+
+  localparam logic [11:0] LINK_MARKER = 12'hA5C;
+  localparam logic [15:0] CRC_INIT    = 16'hFFFF;
+  localparam logic [15:0] CRC_POLY    = 16'h1021;
+
+  typedef logic [WORD_W-1:0] lane_word_t;
+  typedef logic [NUM_LANES-1:0] lane_mask_t;
+
+  // --------------------------------------------------------------------------
+  // Timing tags
+  // --------------------------------------------------------------------------
+  localparam int BCN_W     = 12;
+  localparam int ORBIT_W   = 32;
+  localparam int SEQ_W     = 9;
+  localparam int EVENT_W   = 32;
+  localparam int PHASE_W   = 4;
+  localparam int CROSSING_CYCLES = 9;
+
+  typedef struct packed {
+    logic [BCN_W-1:0]   bcn;
+    logic [ORBIT_W-1:0] orbit;
+    logic [SEQ_W-1:0]   seq;
+  } xing_tag_t;
+
+  // --------------------------------------------------------------------------
+  // Calibrated towers
+  // --------------------------------------------------------------------------
+  localparam int ET_W       = 10;
+  localparam int TOTAL_W    = ET_W + 1;
+  localparam logic [ET_W-1:0] ET_SAT = '1;
+
+  typedef struct packed {
+    logic            valid;
+    logic [ET_W-1:0] had;
+    logic [ET_W-1:0] em;
+  } tower_t;
+
+  localparam int ROWS_PER_GROUP = 4;
+  localparam int NUM_GROUPS     = ETA / ROWS_PER_GROUP;
+  localparam int GROUP_W        = $clog2(NUM_GROUPS + 1);
+  localparam int CORE_GROUPS    = CORE_ETA / ROWS_PER_GROUP;
+
+  typedef tower_t [PHI-1:0] tower_row_t;
+  typedef tower_row_t [ROWS_PER_GROUP-1:0] row_group_t;
+  typedef tower_row_t [ETA-1:0] tower_array_t;
+
+  // --------------------------------------------------------------------------
+  // Trigger objects
+  // --------------------------------------------------------------------------
+  localparam int OBJ_ET_W    = 16;
+  localparam int OBJ_ETA_W   = 4;
+  localparam int OBJ_PHI_W   = 5;
+  localparam logic [OBJ_ET_W-1:0] OBJ_ET_MAX = '1;
+
+  typedef struct packed {
+    logic [3:0]           reserved;
+    logic                 valid;
+    logic                 iso;
+    logic                 sat;
+    logic [OBJ_ETA_W-1:0] eta;
+    logic [OBJ_PHI_W-1:0] phi;
+    logic [OBJ_ET_W-1:0]  et;
+  } obj_t;
+
+  localparam int JET_TILE          = 4;
+  localparam int EG_TILE           = 2;
+  localparam int JET_TILES_PER_ROW = CORE_PHI / JET_TILE;
+  localparam int EG_TILES_PER_ROW  = CORE_PHI / EG_TILE;
+  localparam int NUM_JET_TILES     = (CORE_ETA / JET_TILE) * JET_TILES_PER_ROW;
+  localparam int NUM_EG_TILES      = (CORE_ETA / EG_TILE) * EG_TILES_PER_ROW;
+  localparam int JET_BATCH         = NUM_JET_TILES / CORE_GROUPS;
+  localparam int EG_BATCH          = NUM_EG_TILES / CORE_GROUPS;
+
+  // Jet sums before and after pile-up subtraction, full width
+  localparam int JET_SUM_W  = $clog2(JET_WINDOW * JET_WINDOW * (2 * 1023) + 1);
+  localparam int SEED_SUM_W = $clog2(9 * 2 * 1023 + 1);
+
+  typedef struct packed {
+    logic [JET_SUM_W-1:0] et_sub;
+    obj_t                 obj;
+  } jet_cand_t;
+
+  typedef obj_t [JET_BATCH-1:0]   jet_batch_t;
+  typedef obj_t [EG_BATCH-1:0]    eg_batch_t;
+  typedef obj_t [NUM_OBJECTS-1:0] obj_list_t;
+
+  // --------------------------------------------------------------------------
+  // Pile-up
+  // --------------------------------------------------------------------------
+  localparam int PU_SUM_W   = 17;
+  localparam int RECIP_W    = 17;
+  localparam int RHO_W      = 20;
+  localparam int PU_TERM_W  = 20;
+
+  // --------------------------------------------------------------------------
+  // Energy sums
+  // --------------------------------------------------------------------------
+  localparam int SUM_W      = 16;
+  localparam int TRIG_W     = 12;
+  localparam int TRIG_SHIFT = 11;
+
+  typedef struct packed {
+    logic                     ey_sat;
+    logic                     ex_sat;
+    logic                     ht_sat;
+    logic                     et_sat;
+    logic signed [SUM_W-1:0]  ey;
+    logic signed [SUM_W-1:0]  ex;
+    logic [SUM_W-1:0]         ht;
+    logic [SUM_W-1:0]         et;
+  } sums_t;
+
+  // --------------------------------------------------------------------------
+  // Output lanes and readout record
+  // --------------------------------------------------------------------------
+  localparam int NUM_OUT_LANES   = 4;
+  localparam logic [11:0] OUT_MARKER = 12'h5CA;
+  localparam int OUT_SLOTS_PER_LANE  = 14;
+  localparam int OUT_JET_SLOT        = 0;
+  localparam int OUT_EG_SLOT         = 16;
+  localparam int OUT_SUM_SLOT        = 32;
+  localparam int OUT_FAIL_SLOT       = 35;
+
+  localparam int RECORD_WORDS = 20;
+  localparam int RECORD_W     = RECORD_WORDS * WORD_W;
+  localparam int REC_JET_WORD = 3;
+  localparam int REC_EG_WORD  = 11;
+
+  typedef logic [RECORD_W-1:0] record_t;
+
+  localparam int EVENT_HEADER_WORDS = 2;
+  localparam int MAX_WINDOW         = 3;
+  localparam int DERAND_SLOTS       = 16;
+  localparam int BUSY_FREE_SLOTS    = 4;
+  localparam int LATENCY_ROWS       = 512;
+
+  // --------------------------------------------------------------------------
+  // Configuration ranges
+  // --------------------------------------------------------------------------
+  localparam int ALIGN_LATENCY_MIN = 28;
+  localparam int ALIGN_LATENCY_MAX = 34;
+  localparam int L1_LATENCY_MIN    = 16;
+  localparam int L1_LATENCY_MAX    = 500;
+  localparam int ORBIT_LENGTH_MIN  = 16;
+
+  // --------------------------------------------------------------------------
+  // Run states
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    RUN_IDLE     = 2'd0,
+    RUN_STARTING = 2'd1,
+    RUN_RUNNING  = 2'd2,
+    RUN_STOPPING = 2'd3
+  } run_state_e;
+
+  // --------------------------------------------------------------------------
+  // Internal register bus
+  // --------------------------------------------------------------------------
+  localparam int REG_ADDR_W = 20;
+  localparam int REG_DATA_W = 32;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0] wdata;
+    logic [3:0]            strb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic                  ready;
+    logic                  error;
+    logic [REG_DATA_W-1:0] rdata;
+  } reg_rsp_t;
+
+  // --------------------------------------------------------------------------
+  // CRC-16/CCITT, MSB first
+  // --------------------------------------------------------------------------
+  function automatic logic [15:0] crc16_bit(input logic [15:0] crc, input logic data);
+    logic feedback;
+    feedback = crc[15] ^ data;
+    crc16_bit = {crc[14:0], 1'b0} ^ (feedback ? CRC_POLY : 16'h0000);
+  endfunction
+
+  function automatic logic [15:0] crc16_word64(input logic [15:0] crc, input lane_word_t data);
+    logic [15:0] next;
+    next = crc;
+    for (int b = WORD_W - 1; b >= 0; b--) begin
+      next = crc16_bit(next, data[b]);
+    end
+    crc16_word64 = next;
+  endfunction
+
+  function automatic logic [15:0] crc16_word60(input logic [15:0] crc, input lane_word_t data);
+    logic [15:0] next;
+    next = crc;
+    for (int b = NIBBLE_LSB - 1; b >= 0; b--) begin
+      next = crc16_bit(next, data[b]);
+    end
+    crc16_word60 = next;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tower map
+  // --------------------------------------------------------------------------
+  function automatic int tower_index(input int lane, input int word, input int slot);
+    tower_index = TOWERS_PER_LANE * lane + TOWERS_PER_WORD * word + slot;
+  endfunction
+
+endpackage

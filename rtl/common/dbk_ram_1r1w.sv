@@ -1,0 +1,80 @@
+// ============================================================================
+// dbk_ram_1r1w.sv : one-read one-write RAM wrapper, one-cycle read
+// ============================================================================
+
+module dbk_ram_1r1w #(
+    parameter int DEPTH  = 64,
+    parameter int WIDTH  = 64,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] waddr_i,
+    input  logic [WIDTH-1:0]  wdata_i,
+    input  logic              re_i,
+    input  logic [ADDR_W-1:0] raddr_i,
+    output logic [WIDTH-1:0]  rdata_o
+);
+
+  `include "dbk_assert.svh"
+
+`ifdef DBK_ASAP7_MACROS
+
+  // --------------------------------------------------------------------------
+  // Register-file macros, 64 rows by 64 bits each
+  // --------------------------------------------------------------------------
+  localparam int MACRO_W  = 64;
+  localparam int MACRO_A  = 6;
+  localparam int COLUMNS  = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int PADDED_W = COLUMNS * MACRO_W;
+
+  logic [PADDED_W-1:0] wdata_padded;
+  logic [PADDED_W-1:0] rdata_padded;
+
+  assign wdata_padded = PADDED_W'(wdata_i);
+
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+    fakeregfile_64x64 u_macro (
+        .rclk     (clk_i),
+        .wclk     (clk_i),
+        .ren_in   (re_i),
+        .raddr_in (MACRO_A'(raddr_i)),
+        .rdata_out(rdata_padded[c*MACRO_W+:MACRO_W]),
+        .wen_in   (we_i),
+        .waddr_in (MACRO_A'(waddr_i)),
+        .wdata_in (wdata_padded[c*MACRO_W+:MACRO_W]),
+        .wmask_in ({MACRO_W{1'b1}})
+    );
+  end
+
+  assign rdata_o = rdata_padded[WIDTH-1:0];
+
+`else
+
+  // --------------------------------------------------------------------------
+  // Behavioral model
+  // --------------------------------------------------------------------------
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      mem[waddr_i] <= wdata_i;
+    end
+    if (re_i) begin
+      rdata_q <= mem[raddr_i];
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+`endif
+
+`ifndef SYNTHESIS
+  // Same-row read and write in one cycle returns undefined data in the macro
+  ram_no_collision_a :
+  assert property (@(posedge clk_i) (we_i && re_i) |-> (waddr_i != raddr_i))
+  else $error("%m: read and write of one row in one cycle");
+`endif
+
+endmodule
