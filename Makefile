@@ -19,7 +19,7 @@ RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all lint test elab mutants synth pnr model accuracy clean \
+.PHONY: all lint test elab mutants synth pnr model accuracy clean FORCE \
         $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -27,14 +27,14 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Unit tests: dv/unit/<name>/tb.f with top module tb_<name>
 # ----------------------------------------------------------------------------
-$(BUILD)/unit/%/Vtb_%: dv/unit/%/tb.f FORCE
+$(BUILD)/unit/%/Vtb: dv/unit/%/tb.f FORCE
 	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) $(UNIT_DEFINES_$*) -f $(COMMON_F) -f $< \
-	  --top-module tb_$* -Mdir $(@D) -o Vtb_$* > $(@D)/build.log 2>&1 \
+	$(VERILATOR) $(SIM_FLAGS) -f $(COMMON_F) -f $< \
+	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
-unit-%: $(BUILD)/unit/%/Vtb_%
-	cd $(BUILD)/unit/$* && ./Vtb_$* $(RUN_FLAGS) > sim.log 2>&1; rc=$$?; \
+$(addprefix unit-,$(UNIT_TESTS)): unit-%: $(BUILD)/unit/%/Vtb
+	cd $(BUILD)/unit/$* && ./Vtb $(RUN_FLAGS) > sim.log 2>&1; rc=$$?; \
 	  tail -5 sim.log; grep -q "^TEST PASSED" sim.log && [ $$rc -eq 0 ]
 
 FORCE:

@@ -127,8 +127,9 @@ and belong to that crossing. They are ignored in any other cycle.
 ---------------------
 
 The local crossing number (BCN) counts crossings from 0 and wraps from
-ORBIT_LENGTH - 1 to 0. The wrap is an orbit boundary, and the orbit counter
-increments on it. The first orbit marker after a core reset sets the BCN of its
+ORBIT_LENGTH - 1 to 0 (after a crossing whose BCN is ORBIT_LENGTH - 1 or more,
+which can follow a write of ORBIT_LENGTH). The wrap is an orbit boundary, and
+the orbit counter increments on it. The orbit counter is 0 after a core reset. The first orbit marker after a core reset sets the BCN of its
 crossing to 0 at once and counts as an orbit boundary. After that, a marker in
 a crossing whose BCN is 0 is expected. A marker in any other crossing is
 counted in ORBIT_ERRORS and changes nothing else, unless markers arrive at the
@@ -215,7 +216,9 @@ and the receiver collects six more words. A candidate with a correct CRC is a
 good frame. The receiver then moves to VERIFY with one good frame counted, or
 straight to LOCKED when LOCK_GOOD is 1. A candidate with a wrong CRC returns it
 to HUNT with its nibble history cleared. No new marker is searched for while a
-candidate is collected.
+candidate is collected. The nibble history always holds the last three valid
+words, whatever the state in which they were taken, and is cleared only after a
+candidate with a wrong CRC.
 
 In VERIFY and LOCKED the receiver takes every nine valid words as one frame.
 A frame is bad when its marker nibbles differ from the marker (marker error) or
@@ -223,6 +226,9 @@ its CRC is wrong (CRC error). In VERIFY a good frame adds to the count and the
 LOCK_GOOD-th good frame moves the receiver to LOCKED. A bad frame in VERIFY
 returns it to HUNT. In LOCKED, LOCK_BAD consecutive bad frames return it to
 HUNT. So do BCN_ERR_LIMIT consecutive crossing-number errors (section 5.3).
+Such a drop takes effect from the word presented in cycle c + ALIGN_LATENCY - 2,
+where c is the phase-0 cycle of the crossing whose read found the error, and the
+word of cycle c + ALIGN_LATENCY - 3 is still framed in LOCKED.
 
 5.2 Frame slots
 ---------------
@@ -230,8 +236,11 @@ HUNT. So do BCN_ERR_LIMIT consecutive crossing-number errors (section 5.3).
 Each lane keeps four frame slots. Every frame completed in LOCKED, including
 the one that completes the lock count, is written to the next slot in turn,
 with its received crossing-number field as the tag and its marker and CRC
-result. Frames completed in HUNT or VERIFY are not kept. Leaving LOCKED empties
-all four slots.
+result. With LOCK_GOOD = 1 the HUNT candidate that locks is kept. One slot always
+receives the frame in progress, so at most the three most recently completed
+frames are held, and a kept frame empties the slot of the frame kept three
+frames earlier. Frames completed in HUNT or VERIFY are not kept. Leaving LOCKED
+empties all four slots.
 
 5.3 Alignment
 -------------
@@ -241,6 +250,11 @@ ALIGN_LATENCY cycles after the phase-0 cycle of crossing n, and word w leaves
 w cycles later. The cycle in which word 8 leaves the aligner is T0 of that
 crossing, the reference for the latency of section 7.3. ALIGN_LATENCY must lie
 in 28 to 34, which covers skews of 0 to 16 cycles.
+
+The read of crossing n, whose phase-0 cycle is c, sees every word presented at
+the inputs up to and including cycle c + ALIGN_LATENCY - 4. A frame is being
+received at the read when its word 4, but not its word 8, has been presented by
+then.
 
 The expected crossing number of crossing n is the low eight bits of its data
 BCN (in playback, section 10.3 gives another source). Each lane delivers the
@@ -254,16 +268,21 @@ exactly one status for the crossing, taken in this order:
    ======  =================  ===========================================================
    1       disabled           LANE_ENABLE bit of the lane is 0
    2       unlocked           receiver is not in LOCKED at the read
-   3       alignment error    a frame with the expected tag is still being received
-   4       crossing-number    no slot holds the expected tag
+   3       alignment error    no slot holds the expected tag, and the frame being received
+                              carries it
+   4       crossing-number    no slot holds the expected tag, and no frame being received
+                              carries it
    5       marker error       the delivered slot has a marker error
    6       CRC error          the delivered slot has a CRC error
    7       good               none of the above
    ======  =================  ===========================================================
 
-A crossing-number status adds to the lane's run of consecutive crossing-number
-errors, and any other status of a locked lane ends that run. Each status from 2
-to 6 increments its own 16-bit saturating counter of the lane. A lane whose
+A disabled lane still delivers and empties a matching slot. A crossing-number
+status adds to the lane's run of consecutive crossing-number errors. Any other
+status of a locked lane ends that run, and the run is cleared whenever the lane
+is not in LOCKED. Each status from 2 to 6 increments its own 16-bit saturating
+counter of the lane, and CLEAR_COUNTERS wins over an increment in the same
+cycle. A lane whose
 status is not good has failed for the crossing. Its towers read as zero and
 invalid, and its bit is set in the failed-lane mask of the crossing.
 
@@ -470,15 +489,24 @@ latency buffer row given by its sequence number.
 9.1 Accepts and events
 ----------------------
 
-An accept is taken only while the run state is RUNNING. An accept in the
+An accept is taken only while the run state is RUNNING. An orbit boundary
+takes effect in its own crossing, so an accept in the crossing that enters
+RUNNING is taken and one in the crossing that leaves STOPPING is not. An accept in the
 crossing of sequence number q triggers crossing t = q - L1_LATENCY and reads
 out the window of crossings t - PRE to t + POST (sequence numbers mod 512),
 where PRE and POST come from READOUT_WINDOW. Each taken accept occupies one of
 16 derandomizer slots from the cycle it is taken until the last word of its
 event is accepted on the readout port. ``busy_o`` is high while fewer than four
-slots are free. An accept that finds no free slot is dropped and counted, and
-the number dropped since the previous event is reported in the header of the
-next event sent. A dropped accept still consumes an event number.
+slots are free. A slot freed by the last word of an event taken in cycle x is
+available to an accept whose phase-0 cycle is c when x <= c + 2. ``busy_o`` and
+RO_STATUS show a freed slot from cycle x + 1. An accept that finds no free slot
+is dropped and counted in RO_LOST. A dropped accept still consumes an event
+number, and the header of the next event taken reports the number of accepts
+dropped between the previous taken accept and its own.
+
+After a core reset every latency-buffer row holds undefined data until it is
+written again, so the records of an event whose window reaches back before the
+first crossing after the reset are undefined.
 
 L1_LATENCY must lie in 16 to 500. In that range, for every ALIGN_LATENCY,
 PRE and POST, every row of a window has been written and not yet overwritten
@@ -700,3 +728,9 @@ Word k of input spy row r is at 0x40000 + 0x200r + 4k for r = 0 to 143 and
 k = 0 to 2 * NUM_LANES - 1, and holds bits [32k+31:32k] of the row. Word k of
 output spy row r is at 0x60000 + 0x20r + 4k for r = 0 to 287 and k = 0 to 7.
 Spy windows are not physics registers.
+
+11.8 Orbit-length changes
+-------------------------
+
+ORBIT_LENGTH acts from the next crossing. When the current BCN is already
+ORBIT_LENGTH - 1 or more, the next crossing has BCN 0.

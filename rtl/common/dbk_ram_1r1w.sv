@@ -71,9 +71,15 @@ module dbk_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
+  // The RAM has no reset, so checks start after the first edge, when the
+  // requesters' own resets have taken effect.
+  bit checks_armed = 1'b0;
+  always @(posedge clk_i) checks_armed <= 1'b1;
+
   // Same-row read and write in one cycle returns undefined data in the macro
   ram_no_collision_a :
-  assert property (@(posedge clk_i) (we_i && re_i) |-> (waddr_i != raddr_i))
+  assert property (@(posedge clk_i) disable iff (!checks_armed)
+                   (we_i && re_i) |-> (waddr_i != raddr_i))
   else $error("%m: read and write of one row in one cycle");
 `endif
 

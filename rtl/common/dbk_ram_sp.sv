@@ -100,8 +100,13 @@ module dbk_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
+  // The RAM has no reset, so checks start after the first edge, when the
+  // requesters' own resets have taken effect.
+  bit checks_armed = 1'b0;
+  always @(posedge clk_i) checks_armed <= 1'b1;
+
   ram_addr_in_range_a :
-  assert property (@(posedge clk_i) en_i |-> (int'(addr_i) < DEPTH))
+  assert property (@(posedge clk_i) disable iff (!checks_armed) en_i |-> (int'(addr_i) < DEPTH))
   else $error("%m: address out of range");
 `endif
 

@@ -1,0 +1,15 @@
+// ============================================================================
+// waivers.vlt : Verilator lint waivers, each with its reason
+// ============================================================================
+
+`verilator_config
+
+// Package constants are shared by all units and each unit uses only some
+lint_off -rule UNUSEDPARAM -file "*rtl/common/dbk_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/dbk_reg_pkg.sv"
+
+// The disable iff of the assertion macros samples the asynchronous reset
+lint_off -rule SYNCASYNCNET
+
+// The RAM wrappers' simulation-only check enable starts at 0 because the RAM has no reset
+lint_off -rule PROCASSINIT -file "*rtl/common/dbk_ram_*.sv"
