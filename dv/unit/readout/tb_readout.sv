@@ -1,0 +1,753 @@
+// ============================================================================
+// tb_readout.sv : accept readout unit testbench
+// ============================================================================
+
+module tb_readout;
+
+  import dbk_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Test settings
+  // --------------------------------------------------------------------------
+  localparam int FIRST_XING_CYCLE = 20;
+  localparam int ACCEPT_DELAY     = 2;
+  localparam int RECORD_DELAY     = 87;
+  localparam int ORBIT_XINGS      = 3564;
+  localparam int ROWS             = LATENCY_ROWS;
+  localparam int SLOTS            = DERAND_SLOTS;
+  localparam int LOST_MAX         = 4095;
+  localparam int RATE_WINDOW      = 128;
+  localparam int RATE_LIMIT       = 8;
+  localparam int WATCHDOG_CYCLES  = 400000;
+
+  typedef enum int {
+    ACC_NONE,
+    ACC_TARGET,
+    ACC_RATE,
+    ACC_BURST,
+    ACC_PEAK,
+    ACC_EVERY
+  } acc_mode_e;
+
+  typedef enum int {
+    SINK_ALWAYS,
+    SINK_NEVER,
+    SINK_HALF,
+    SINK_RELEASE_AT_ACCEPT,
+    SINK_RELEASE_AFTER_ACCEPT
+  } sink_mode_e;
+
+  typedef struct {
+    int unsigned event_num;
+    int          t;
+    int          pre;
+    int          post;
+    int          lost;
+  } event_t;
+
+  // --------------------------------------------------------------------------
+  // Clock and DUT
+  // --------------------------------------------------------------------------
+  // Both start high so that the first stimulus edge asserts the reset
+  logic                   clk = 1'b1;
+  logic                   rst_n = 1'b1;
+
+  logic                   rec_valid;
+  record_t                rec;
+  logic     [  SEQ_W-1:0] rec_seq;
+  logic                   acc_valid;
+  logic     [  SEQ_W-1:0] acc_seq;
+  logic     [EVENT_W-1:0] acc_event;
+  logic                   cfg_commit;
+  logic                   cnt_clear;
+  reg_req_t               reg_req;
+  reg_rsp_t               reg_rsp;
+  logic     [ WORD_W-1:0] tdata;
+  logic                   tvalid;
+  logic                   tlast;
+  logic                   tready;
+  logic                   busy;
+
+  always #1 clk = ~clk;
+
+  dbk_readout u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rec_valid_i (rec_valid),
+      .rec_i       (rec),
+      .rec_seq_i   (rec_seq),
+      .acc_valid_i (acc_valid),
+      .acc_seq_i   (acc_seq),
+      .acc_event_i (acc_event),
+      .cfg_commit_i(cfg_commit),
+      .cnt_clear_i (cnt_clear),
+      .reg_req_i   (reg_req),
+      .reg_rsp_o   (reg_rsp),
+      .ro_tdata_o  (tdata),
+      .ro_tvalid_o (tvalid),
+      .ro_tlast_o  (tlast),
+      .ro_tready_i (tready),
+      .busy_o      (busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Crossing contents
+  // --------------------------------------------------------------------------
+  function automatic logic [WORD_W-1:0] record_word(input int x, input int w);
+    logic [31:0] mix;
+    if (w == 0) begin
+      return {11'h0, SEQ_W'(x % ROWS), 32'(x / ORBIT_XINGS + 7), 12'(x % ORBIT_XINGS)};
+    end
+    mix = 32'(x) * 32'h9E37_79B1 + 32'(w) * 32'h85EB_CA6B;
+    return {32'(x), 8'(w), mix[23:0]};
+  endfunction
+
+  function automatic record_t record_of(input int x);
+    record_t r;
+    for (int w = 0; w < RECORD_WORDS; w++) begin
+      r[WORD_W*w+:WORD_W] = record_word(x, w);
+    end
+    return r;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Scenario state
+  // --------------------------------------------------------------------------
+  int                       cycle = 0;
+  int                       xing = -1;
+  acc_mode_e                acc_mode = ACC_NONE;
+  sink_mode_e               sink_mode = SINK_ALWAYS;
+  int                       acc_period = 10;
+  int                       record_delay = RECORD_DELAY;
+  int                       burst_left = 0;
+  bit                       reset_request = 1'b0;
+  bit                       clear_request = 1'b0;
+  bit                       clear_at_accept = 1'b0;
+  int                       recent                      [   $];
+  int                       pending_acc_cycle = -1;
+  int                       pending_acc_xing = 0;
+  int unsigned              next_event = 0;
+  int                       next_write = 0;
+
+  int                       cfg_l1 = 100;
+  int                       cfg_pre = 0;
+  int                       cfg_post = 0;
+  int                       shadow_l1 = 100;
+  int                       shadow_pre = 0;
+  int                       shadow_post = 0;
+  int                       row_xing                    [ROWS];
+
+  // --------------------------------------------------------------------------
+  // Reference model and scoreboard
+  // --------------------------------------------------------------------------
+  event_t                   expected                    [   $];
+  int                       outstanding = 0;
+  int                       lost_since = 0;
+  int                       word_index = 0;
+  bit                       expected_busy = 1'b0;
+  logic        [WORD_W-1:0] stalled_data;
+  logic                     stalled_last;
+  bit                       stalled = 1'b0;
+
+  int                       errors = 0;
+  int                       taken = 0;
+  int                       dropped = 0;
+  int unsigned              ro_lost = 0;
+  int unsigned              ro_events = 0;
+  int                       events_checked = 0;
+  int                       words_checked = 0;
+  int                       busy_cycles = 0;
+  int                       same_cycle_frees = 0;
+  int                       late_frees = 0;
+  int                       wrap_windows = 0;
+  int                       copy_collisions = 0;
+  int                       clears_with_count = 0;
+  int                       max_outstanding = 0;
+  int                       last_done_cycle = -1;
+  int                       full_rate_cycles = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic logic [WORD_W-1:0] expected_word(input event_t e, input int index);
+    int record;
+    if (index == 0) begin
+      return {12'(e.lost), 2'(e.post), 2'(e.pre), 4'h0, 12'(e.t % ORBIT_XINGS), 32'(e.event_num)};
+    end
+    if (index == 1) begin
+      return {23'h0, SEQ_W'(e.t % ROWS), 32'(e.t / ORBIT_XINGS + 7)};
+    end
+    record = (index - EVENT_HEADER_WORDS) / RECORD_WORDS;
+    return record_word(e.t - e.pre + record, (index - EVENT_HEADER_WORDS) % RECORD_WORDS);
+  endfunction
+
+  function automatic int event_words(input event_t e);
+    return EVENT_HEADER_WORDS + RECORD_WORDS * (e.pre + e.post + 1);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected.delete();
+      outstanding   = 0;
+      lost_since    = 0;
+      word_index    = 0;
+      expected_busy = 1'b0;
+      stalled       = 1'b0;
+      ro_lost       = 0;
+      ro_events     = 0;
+      if (tvalid || busy) begin
+        fail("readout port active during reset");
+      end
+    end else begin
+      // AXI4-Stream source rules
+      if (stalled) begin
+        if (!tvalid || tdata !== stalled_data || tlast !== stalled_last) begin
+          fail("word changed or withdrawn while stalled");
+        end
+      end
+      stalled      = tvalid && !tready;
+      stalled_data = tdata;
+      stalled_last = tlast;
+
+      if (busy !== expected_busy) begin
+        fail($sformatf("busy %b with %0d slots taken", busy, outstanding));
+      end
+      busy_cycles += int'(busy);
+
+      // Words leave first, so a slot freed in this cycle serves an accept below
+      if (tvalid && tready) begin
+        if (expected.size() == 0) begin
+          fail("word with no event expected");
+        end else begin
+          logic [WORD_W-1:0] want;
+          bit                last;
+          want = expected_word(expected[0], word_index);
+          last = (word_index == event_words(expected[0]) - 1);
+          if (tdata !== want || tlast !== last) begin
+            fail($sformatf(
+                 "event %0d word %0d: %h last %b, expected %h last %b",
+                 expected[0].event_num,
+                 word_index,
+                 tdata,
+                 tlast,
+                 want,
+                 last
+                 ));
+          end
+          words_checked++;
+          word_index++;
+          if (last) begin
+            // Spacing of back-to-back three-record events with the sink always ready
+            if (sink_mode == SINK_ALWAYS && expected.size() > 1 && last_done_cycle >= 0 &&
+                event_words(
+                    expected[0]
+                ) == event_words(
+                    expected[1]
+                ) && event_words(
+                    expected[0]
+                ) == EVENT_HEADER_WORDS + MAX_WINDOW * RECORD_WORDS) begin
+              full_rate_cycles = cycle - last_done_cycle;
+            end
+            last_done_cycle = cycle;
+            expected.pop_front();
+            word_index = 0;
+            outstanding--;
+            events_checked++;
+            ro_events++;
+            if (acc_valid && outstanding == SLOTS - 1) begin
+              same_cycle_frees++;
+            end
+          end
+        end
+      end
+
+      if (acc_valid) begin
+        if (outstanding < SLOTS) begin
+          event_t e;
+          e.event_num = acc_event;
+          e.t         = pending_acc_xing - cfg_l1;
+          e.pre       = cfg_pre;
+          e.post      = cfg_post;
+          e.lost      = lost_since;
+          if ((e.t - e.pre) / ROWS != (e.t + e.post) / ROWS) begin
+            wrap_windows++;
+          end
+          for (int i = -e.pre; i <= e.post; i++) begin
+            if (row_xing[(e.t+i)%ROWS] > e.t + i) begin
+              fail($sformatf(
+                   "event %0d reads row %0d already overwritten", e.event_num, (e.t + i) % ROWS));
+            end
+          end
+          expected.push_back(e);
+          lost_since = 0;
+          outstanding++;
+          taken++;
+          if (outstanding > max_outstanding) begin
+            max_outstanding = outstanding;
+          end
+        end else begin
+          lost_since = (lost_since < LOST_MAX) ? lost_since + 1 : LOST_MAX;
+          dropped++;
+          ro_lost++;
+          if (tvalid && tlast && !tready && sink_mode == SINK_RELEASE_AFTER_ACCEPT) begin
+            late_frees++;
+          end
+        end
+      end
+
+      expected_busy = (SLOTS - outstanding) < BUSY_FREE_SLOTS;
+
+      // A clear wins over a count in the same cycle
+      if (cnt_clear) begin
+        if (acc_valid && outstanding == SLOTS) begin
+          clears_with_count++;
+        end
+        ro_lost   = 0;
+        ro_events = 0;
+      end
+    end
+    cycle++;
+  end
+
+  // --------------------------------------------------------------------------
+  // Crossing stimulus, applied before the rising edge of its cycle
+  // --------------------------------------------------------------------------
+  function automatic bit want_accept(input int x);
+    while (recent.size() > 0 && recent[0] <= x - RATE_WINDOW) begin
+      void'(recent.pop_front());
+    end
+    unique case (acc_mode)
+      ACC_NONE:   return 1'b0;
+      ACC_TARGET: return (recent.size() < RATE_LIMIT) && ($urandom_range(39) == 0);
+      ACC_RATE:   return ($urandom_range(acc_period - 1) == 0);
+      ACC_EVERY:  return 1'b1;
+      ACC_PEAK:   return (x % RATE_WINDOW) < RATE_LIMIT;
+      ACC_BURST: begin
+        if (burst_left == 0 && $urandom_range(29) == 0) begin
+          burst_left = $urandom_range(6, 2);
+        end
+        if (burst_left > 0) begin
+          burst_left--;
+          return 1'b1;
+        end
+        return 1'b0;
+      end
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  always @(negedge clk) begin
+    int phase;
+
+    rst_n     <= (cycle >= 6) && !reset_request;
+    rec_valid <= 1'b0;
+    acc_valid <= 1'b0;
+    cnt_clear <= 1'b0;
+    phase = (cycle - FIRST_XING_CYCLE) % CROSSING_CYCLES;
+
+    if (cycle >= FIRST_XING_CYCLE && phase == 0) begin
+      xing = (cycle - FIRST_XING_CYCLE) / CROSSING_CYCLES;
+      if (rst_n && want_accept(xing)) begin
+        recent.push_back(xing);
+        pending_acc_cycle = cycle + ACCEPT_DELAY;
+        pending_acc_xing  = xing;
+      end
+    end
+
+    if (clear_request || (clear_at_accept && cycle == pending_acc_cycle)) begin
+      cnt_clear <= 1'b1;
+      clear_request   = 1'b0;
+      clear_at_accept = 1'b0;
+    end
+
+    if (cycle == pending_acc_cycle) begin
+      acc_valid <= 1'b1;
+      acc_seq   <= SEQ_W'(pending_acc_xing % ROWS);
+      acc_event <= EVENT_W'(next_event);
+      next_event++;
+    end
+
+    // Records are written in order, so a shorter delay never skips a crossing
+    if (cycle >= FIRST_XING_CYCLE + CROSSING_CYCLES * next_write + record_delay) begin
+      if (rst_n) begin
+        if (cycle > pending_acc_cycle && cycle <= pending_acc_cycle + MAX_WINDOW + 1) begin
+          copy_collisions++;
+        end
+        rec_valid <= 1'b1;
+        rec       <= record_of(next_write);
+        rec_seq   <= SEQ_W'(next_write % ROWS);
+        row_xing[next_write%ROWS] = next_write;
+      end
+      next_write++;
+    end
+
+    unique case (sink_mode)
+      SINK_ALWAYS: tready <= 1'b1;
+      SINK_NEVER:  tready <= 1'b0;
+      SINK_HALF:   tready <= $urandom_range(1);
+      SINK_RELEASE_AT_ACCEPT: begin
+        tready <= !(tvalid && tlast) || (cycle == pending_acc_cycle);
+      end
+      SINK_RELEASE_AFTER_ACCEPT: begin
+        tready <= !(tvalid && tlast) || (cycle == pending_acc_cycle + 1);
+      end
+      default:     tready <= 1'b1;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Register bus
+  // --------------------------------------------------------------------------
+  task automatic reg_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [REG_DATA_W-1:0] data, input logic [3:0] strb,
+                            input bit commit, output logic [REG_DATA_W-1:0] rdata, output bit error,
+                            output bit answered);
+    @(negedge clk);
+    reg_req.valid <= 1'b1;
+    reg_req.write <= write;
+    reg_req.addr  <= addr;
+    reg_req.wdata <= data;
+    reg_req.strb  <= strb;
+    cfg_commit    <= commit;
+    @(negedge clk);
+    reg_req.valid <= 1'b0;
+    cfg_commit    <= 1'b0;
+    answered = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      @(posedge clk);
+      if (reg_rsp.ready) begin
+        if (answered || i != 0) begin
+          fail($sformatf("response to %h not exactly one cycle after the request", addr));
+        end
+        answered = 1'b1;
+        rdata    = reg_rsp.rdata;
+        error    = reg_rsp.error;
+      end
+    end
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                           input logic [3:0] strb, input bit expect_error);
+    logic [REG_DATA_W-1:0] rdata;
+    bit                    error;
+    bit                    answered;
+    reg_access(1'b1, addr, data, strb, 1'b0, rdata, error, answered);
+    if (!answered || error != expect_error) begin
+      fail($sformatf("write %h to %h: answered %b error %b", data, addr, answered, error));
+    end
+  endtask
+
+  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] want);
+    logic [REG_DATA_W-1:0] rdata;
+    bit                    error;
+    bit                    answered;
+    reg_access(1'b0, addr, '0, '0, 1'b0, rdata, error, answered);
+    if (!answered || error || rdata !== want) begin
+      fail($sformatf("read %h: %h error %b, expected %h", addr, rdata, error, want));
+    end
+  endtask
+
+  task automatic reg_error(input bit write, input logic [REG_ADDR_W-1:0] addr);
+    logic [REG_DATA_W-1:0] rdata;
+    bit                    error;
+    bit                    answered;
+    reg_access(write, addr, 32'h0000_0001, 4'hF, 1'b0, rdata, error, answered);
+    if (!answered || !error) begin
+      fail($sformatf("access to %h: answered %b error %b, expected an error", addr, answered, error
+           ));
+    end
+  endtask
+
+  task automatic reg_ignored(input logic [REG_ADDR_W-1:0] addr);
+    logic [REG_DATA_W-1:0] rdata;
+    bit                    error;
+    bit                    answered;
+    reg_access(1'b0, addr, '0, '0, 1'b0, rdata, error, answered);
+    if (answered) begin
+      fail($sformatf("response to %h outside the readout ranges", addr));
+    end
+  endtask
+
+  task automatic commit();
+    @(negedge clk);
+    cfg_commit <= 1'b1;
+    @(negedge clk);
+    cfg_commit <= 1'b0;
+    cfg_l1   = shadow_l1;
+    cfg_pre  = shadow_pre;
+    cfg_post = shadow_post;
+  endtask
+
+  task automatic configure(input int l1, input int pre, input int post);
+    reg_write(20'h01180, 32'(l1), 4'hF, 1'b0);
+    reg_write(20'h01184, 32'(pre + 4 * post), 4'hF, 1'b0);
+    shadow_l1   = l1;
+    shadow_pre  = pre;
+    shadow_post = post;
+    commit();
+  endtask
+
+  task automatic run_crossings(input int count);
+    int target_xing;
+    target_xing = xing + count;
+    while (xing < target_xing) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic drain();
+    sink_mode = SINK_ALWAYS;
+    acc_mode  = ACC_NONE;
+    run_crossings(4);
+    while (expected.size() != 0) begin
+      @(posedge clk);
+    end
+    run_crossings(2);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Register checks
+  // --------------------------------------------------------------------------
+  task automatic register_checks();
+    reg_read(20'h00100, 32'h0000_0010);
+    reg_read(20'h00104, 32'h0);
+    reg_read(20'h00108, 32'h0);
+    reg_read(20'h01180, 32'd100);
+    reg_read(20'h01184, 32'h0);
+
+    // Read-only and unmapped addresses inside the ranges
+    reg_error(1'b1, 20'h00100);
+    reg_error(1'b1, 20'h00104);
+    reg_error(1'b1, 20'h00108);
+    reg_error(1'b0, 20'h0010C);
+    reg_error(1'b1, 20'h001FC);
+    reg_error(1'b0, 20'h01188);
+    reg_error(1'b0, 20'h011BC);
+
+    // Addresses of other units get no answer
+    reg_ignored(20'h000FC);
+    reg_ignored(20'h00200);
+    reg_ignored(20'h0117C);
+    reg_ignored(20'h011C0);
+
+    // L1_LATENCY range and strobes
+    reg_write(20'h01180, 32'd15, 4'hF, 1'b1);
+    reg_write(20'h01180, 32'd501, 4'hF, 1'b1);
+    reg_write(20'h01180, 32'h0000_0000, 4'hF, 1'b1);
+    reg_read(20'h01180, 32'd100);
+    reg_write(20'h01180, 32'd16, 4'hF, 1'b0);
+    reg_read(20'h01180, 32'd16);
+    reg_write(20'h01180, 32'd500, 4'hF, 1'b0);
+    reg_read(20'h01180, 32'd500);
+    reg_write(20'h01180, 32'hFFFF_FE20, 4'h1, 1'b0);
+    reg_read(20'h01180, 32'h0000_0120);
+    reg_write(20'h01180, 32'h0000_0000, 4'h2, 1'b0);
+    reg_read(20'h01180, 32'h0000_0020);
+    reg_write(20'h01180, 32'h0000_0105, 4'h1, 1'b1);
+    reg_read(20'h01180, 32'h0000_0020);
+    reg_write(20'h01180, 32'hFFFF_FE64, 4'hF, 1'b0);
+    reg_read(20'h01180, 32'd100);
+
+    // READOUT_WINDOW: PRE + POST at most 2
+    reg_write(20'h01184, 32'h0000_0003, 4'hF, 1'b1);
+    reg_write(20'h01184, 32'h0000_000C, 4'hF, 1'b1);
+    reg_write(20'h01184, 32'h0000_0007, 4'hF, 1'b1);
+    reg_write(20'h01184, 32'h0000_0005, 4'hF, 1'b0);
+    reg_read(20'h01184, 32'h0000_0005);
+    reg_write(20'h01184, 32'hFFFF_FFF8, 4'hF, 1'b0);
+    reg_read(20'h01184, 32'h0000_0008);
+    reg_write(20'h01184, 32'h0000_0002, 4'h0, 1'b0);
+    reg_read(20'h01184, 32'h0000_0008);
+    reg_write(20'h01184, 32'h0000_0000, 4'hF, 1'b0);
+    shadow_l1   = 100;
+    shadow_pre  = 0;
+    shadow_post = 0;
+  endtask
+
+  // A write that meets the commit cycle stays in the shadow target_xing the next one
+  task automatic commit_collision();
+    logic [REG_DATA_W-1:0] rdata;
+    bit                    error;
+    bit                    answered;
+    configure(100, 0, 0);
+    reg_access(1'b1, 20'h01184, 32'h0000_0005, 4'hF, 1'b1, rdata, error, answered);
+    if (!answered || error) begin
+      fail("window write in the commit cycle refused");
+    end
+    shadow_pre  = 1;
+    shadow_post = 1;
+    acc_mode    = ACC_RATE;
+    acc_period  = 4;
+    run_crossings(40);
+    acc_mode = ACC_NONE;
+    drain();
+    commit();
+    acc_mode = ACC_RATE;
+    run_crossings(40);
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    reg_req    = '0;
+    cfg_commit = 1'b0;
+    tready     = 1'b1;
+    for (int r = 0; r < ROWS; r++) begin
+      row_xing[r] = -ROWS;
+    end
+
+    wait (rst_n === 1'b1 && cycle > 8);
+    register_checks();
+
+    // The readout target of the requirements, records written while windows are read
+    configure(100, 1, 1);
+    record_delay = RECORD_DELAY - 2;
+    run_crossings(520);
+    sink_mode = SINK_HALF;
+    acc_mode  = ACC_TARGET;
+    run_crossings(8000);
+    if (dropped != 0 || busy_cycles != 0) begin
+      fail($sformatf("target run: %0d dropped, %0d busy cycles", dropped, busy_cycles));
+    end
+    $display("target run: %0d accepts, %0d events, at most %0d slots taken", taken, events_checked,
+             max_outstanding);
+
+    // Eight accepts in eight consecutive crossings, every 128 crossings
+    acc_mode = ACC_PEAK;
+    run_crossings(2000);
+    if (dropped != 0 || busy_cycles != 0) begin
+      fail($sformatf("peak run: %0d dropped, %0d busy cycles", dropped, busy_cycles));
+    end
+    $display("peak run: %0d accepts in all, at most %0d slots taken", taken, max_outstanding);
+    drain();
+
+    // Accepts in consecutive crossings, overlapping windows
+    record_delay = RECORD_DELAY - 3;
+    acc_mode     = ACC_BURST;
+    sink_mode    = SINK_HALF;
+    run_crossings(1500);
+    drain();
+
+    // Smallest latency with POST = 2 and the latest record write, sink always ready
+    record_delay = RECORD_DELAY + 4;
+    configure(16, 0, 2);
+    acc_mode   = ACC_RATE;
+    acc_period = 6;
+    sink_mode  = SINK_ALWAYS;
+    run_crossings(1200);
+    drain();
+
+    // Largest latency with PRE = 2 and an early record write, windows across the row wrap
+    record_delay = RECORD_DELAY - 4;
+    configure(500, 2, 0);
+    acc_mode   = ACC_RATE;
+    acc_period = 8;
+    sink_mode  = SINK_HALF;
+    run_crossings(1200);
+    drain();
+
+    // Full derandomizer, drops while busy, recovery
+    record_delay = RECORD_DELAY;
+    configure(100, 1, 1);
+    sink_mode = SINK_NEVER;
+    acc_mode  = ACC_EVERY;
+    run_crossings(30);
+    clear_at_accept = 1'b1;
+    run_crossings(3);
+    reg_read(20'h00104, ro_lost);
+    if (!busy || outstanding != SLOTS || dropped == 0) begin
+      fail($sformatf(
+           "full derandomizer: busy %b, %0d taken, %0d dropped", busy, outstanding, dropped));
+    end
+    acc_mode = ACC_NONE;
+    run_crossings(300);
+    sink_mode = SINK_HALF;
+    acc_mode  = ACC_TARGET;
+    run_crossings(1500);
+    drain();
+
+    // Freed slot and accept in the same cycle, and one cycle late
+    sink_mode = SINK_RELEASE_AT_ACCEPT;
+    acc_mode  = ACC_EVERY;
+    run_crossings(200);
+    sink_mode = SINK_RELEASE_AFTER_ACCEPT;
+    run_crossings(200);
+    drain();
+
+    // Sink never ready for a long time, then random
+    sink_mode  = SINK_NEVER;
+    acc_mode   = ACC_RATE;
+    acc_period = 20;
+    run_crossings(600);
+    sink_mode = SINK_HALF;
+    acc_mode  = ACC_TARGET;
+    run_crossings(800);
+    drain();
+
+    commit_collision();
+
+    // Counters, then clear
+    reg_read(20'h00104, ro_lost);
+    reg_read(20'h00108, ro_events);
+    reg_read(20'h00100, 32'h0000_0010);
+    clear_request = 1'b1;
+    repeat (2) @(negedge clk);
+    reg_read(20'h00104, 32'h0);
+    reg_read(20'h00108, 32'h0);
+
+    // Core reset in mid-traffic, then an access in the first cycle after it
+    sink_mode = SINK_HALF;
+    acc_mode  = ACC_EVERY;
+    run_crossings(12);
+    reset_request = 1'b1;
+    repeat (5) @(negedge clk);
+    reset_request = 1'b0;
+    acc_mode      = ACC_NONE;
+    cfg_l1        = 100;
+    cfg_pre       = 0;
+    cfg_post      = 0;
+    shadow_l1     = 100;
+    shadow_pre    = 0;
+    shadow_post   = 0;
+    reg_read(20'h00100, 32'h0000_0010);
+    reg_read(20'h01180, 32'd100);
+    run_crossings(120);
+    acc_mode = ACC_TARGET;
+    run_crossings(600);
+    drain();
+    reg_read(20'h00108, ro_events);
+
+    $display("accepts %0d, dropped %0d, events %0d, words %0d", taken, dropped, events_checked,
+             words_checked);
+    $display("cycles per back-to-back 62-word event, sink always ready: %0d", full_rate_cycles);
+    $display("same-cycle frees %0d, late frees %0d, windows across the wrap %0d", same_cycle_frees,
+             late_frees, wrap_windows);
+    $display("record writes during a window copy %0d, clears with a drop %0d", copy_collisions,
+             clears_with_count);
+    if (same_cycle_frees == 0 || late_frees == 0 || wrap_windows == 0 || copy_collisions == 0 ||
+        clears_with_count == 0) begin
+      fail("a directed case was never reached");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    wait (cycle == WATCHDOG_CYCLES);
+    $display("watchdog: %0d cycles", cycle);
+    $display("TEST FAILED");
+    $fatal(1);
+  end
+
+endmodule

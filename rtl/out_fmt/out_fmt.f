@@ -1,0 +1,1 @@
+rtl/out_fmt/dbk_out_fmt.sv
