@@ -1,0 +1,235 @@
+// ============================================================================
+// dbk_link_rx.sv : link receivers, deskew and lane status
+// ============================================================================
+
+module dbk_link_rx
+  import dbk_pkg::*;
+  import dbk_link_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic       [ NUM_LANES-1:0] link_valid_i,
+    input  lane_word_t [ NUM_LANES-1:0] link_data_i,
+    input  logic                        pb_active_i,
+    input  logic       [ NUM_LANES-1:0] pb_valid_i,
+    input  lane_word_t [ NUM_LANES-1:0] pb_data_i,
+    input  logic                        pb_bcn_valid_i,
+    input  logic       [           7:0] pb_bcn_i,
+    input  logic                        xing_start_i,
+    input  xing_tag_t                   xing_tag_i,
+    input  logic                        cfg_commit_i,
+    input  logic                        cnt_clear_i,
+    input  reg_req_t                    reg_req_i,
+    output reg_rsp_t                    reg_rsp_o,
+    output logic                        align_valid_o,
+    output logic       [WORD_IDX_W-1:0] align_word_o,
+    output logic                        align_last_o,
+    output lane_word_t [ NUM_LANES-1:0] align_data_o,
+    output lane_mask_t                  align_fail_o,
+    output xing_tag_t                   align_tag_o
+);
+
+  `include "dbk_assert.svh"
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  logic           [LATENCY_W-1:0] align_latency;
+  lane_mask_t                     lane_enable;
+  logic           [  LIMIT_W-1:0] lock_good;
+  logic           [  LIMIT_W-1:0] lock_bad;
+  logic           [  LIMIT_W-1:0] bcn_limit;
+  lane_state_e                    lane_state    [NUM_LANES];
+  lane_counters_t                 lane_counters [NUM_LANES];
+  lane_status_e                   lane_status   [NUM_LANES];
+
+  dbk_link_rx_regs u_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_commit_i   (cfg_commit_i),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_o      (reg_rsp_o),
+      .lane_state_i   (lane_state),
+      .lane_counters_i(lane_counters),
+      .align_latency_o(align_latency),
+      .lane_enable_o  (lane_enable),
+      .lock_good_o    (lock_good),
+      .lock_bad_o     (lock_bad),
+      .bcn_limit_o    (bcn_limit)
+  );
+
+  // ==========================================================================
+  // Crossing tags
+  // ==========================================================================
+  // Tags wait in a ring while their crossing travels down the delay line. A
+  // playback crossing-number pulse belongs to the crossing started in the same
+  // cycle or, failing that, to the one started last.
+  xing_tag_t                 tag_ring_q     [TAG_ENTRIES];
+  logic      [    TAG_W-1:0] expected_ring_q[TAG_ENTRIES];
+  logic      [TAG_IDX_W-1:0] tag_wr_q;
+  logic      [TAG_IDX_W-1:0] pb_idx;
+
+  assign pb_idx = xing_start_i ? tag_wr_q : tag_wr_q - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wr_q <= '0;
+    end else if (xing_start_i) begin
+      tag_wr_q <= tag_wr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xing_start_i) begin
+      tag_ring_q[tag_wr_q]      <= xing_tag_i;
+      expected_ring_q[tag_wr_q] <= xing_tag_i.bcn[TAG_W-1:0];
+    end
+    if (pb_active_i && pb_bcn_valid_i) begin
+      expected_ring_q[pb_idx] <= pb_bcn_i;
+    end
+  end
+
+  // ==========================================================================
+  // Decision delay
+  // ==========================================================================
+  logic                        delay_valid_q     [DELAY_STAGES];
+  logic        [TAG_IDX_W-1:0] delay_idx_q       [DELAY_STAGES];
+  int unsigned                 tap;
+  logic                        decide_q;
+  logic        [    TAG_W-1:0] decide_expected_q;
+  logic        [TAG_IDX_W-1:0] decide_idx_q;
+
+  assign tap = int'(align_latency) - DECISION_LEAD;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < DELAY_STAGES; s++) begin
+        delay_valid_q[s] <= 1'b0;
+        delay_idx_q[s]   <= '0;
+      end
+      decide_q     <= 1'b0;
+      decide_idx_q <= '0;
+    end else begin
+      delay_valid_q[0] <= xing_start_i;
+      delay_idx_q[0]   <= tag_wr_q;
+      for (int s = 1; s < DELAY_STAGES; s++) begin
+        delay_valid_q[s] <= delay_valid_q[s-1];
+        delay_idx_q[s]   <= delay_idx_q[s-1];
+      end
+      decide_q     <= delay_valid_q[tap];
+      decide_idx_q <= delay_idx_q[tap];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    decide_expected_q <= expected_ring_q[delay_idx_q[tap]];
+  end
+
+  // ==========================================================================
+  // Lane receivers
+  // ==========================================================================
+  logic                        read_active_q;
+  logic       [WORD_IDX_W-1:0] read_word_q;
+  logic       [ TAG_IDX_W-1:0] read_idx_q;
+  lane_mask_t                  lane_fail;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    dbk_lane_rx u_lane (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (pb_active_i ? pb_valid_i[l] : link_valid_i[l]),
+        .data_i     (pb_active_i ? pb_data_i[l] : link_data_i[l]),
+        .enable_i   (lane_enable[l]),
+        .lock_good_i(lock_good),
+        .lock_bad_i (lock_bad),
+        .bcn_limit_i(bcn_limit),
+        .decide_i   (decide_q),
+        .expected_i (decide_expected_q),
+        .read_en_i  (read_active_q),
+        .read_word_i(read_word_q),
+        .cnt_clear_i(cnt_clear_i),
+        .rdata_o    (align_data_o[l]),
+        .status_o   (lane_status[l]),
+        .state_o    (lane_state[l]),
+        .counters_o (lane_counters[l])
+    );
+
+    assign lane_fail[l] = (lane_status[l] != STATUS_GOOD);
+  end
+
+  // ==========================================================================
+  // Read sequence
+  // ==========================================================================
+  // A decision that arrives before the previous read has finished restarts the
+  // sequence. This happens only when the crossing phase or ALIGN_LATENCY moves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_active_q <= 1'b0;
+      read_word_q   <= '0;
+      read_idx_q    <= '0;
+    end else if (decide_q) begin
+      read_active_q <= 1'b1;
+      read_word_q   <= '0;
+      read_idx_q    <= decide_idx_q;
+    end else if (read_active_q) begin
+      if (read_word_q == WORD_IDX_W'(LAST_WORD)) begin
+        read_active_q <= 1'b0;
+        read_word_q   <= '0;
+      end else begin
+        read_word_q <= read_word_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Aligned output
+  // ==========================================================================
+  logic                        out_valid_q;
+  logic       [WORD_IDX_W-1:0] out_word_q;
+  logic                        out_last_q;
+  lane_mask_t                  out_fail_q;
+  xing_tag_t                   out_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_word_q  <= '0;
+      out_last_q  <= 1'b0;
+      out_fail_q  <= '0;
+    end else begin
+      out_valid_q <= read_active_q;
+      out_word_q  <= read_word_q;
+      out_last_q  <= read_active_q && (read_word_q == WORD_IDX_W'(LAST_WORD));
+      if (read_active_q && (read_word_q == WORD_IDX_W'(LAST_WORD))) begin
+        out_fail_q <= lane_fail;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_active_q && (read_word_q == '0)) begin
+      out_tag_q <= tag_ring_q[read_idx_q];
+    end
+  end
+
+  assign align_valid_o = out_valid_q;
+  assign align_word_o  = out_word_q;
+  assign align_last_o  = out_last_q;
+  assign align_fail_o  = out_fail_q;
+  assign align_tag_o   = out_tag_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `DBK_ASSERT(tap_in_line_a, tap < DELAY_STAGES, clk_i, rst_ni)
+  `DBK_ASSERT(last_is_word8_a,
+              align_last_o |-> (align_valid_o && (align_word_o == WORD_IDX_W'(LAST_WORD))), clk_i,
+              rst_ni)
+  `DBK_ASSERT(words_in_order_a,
+              (align_valid_o && !align_last_o) |=> (align_valid_o && ((align_word_o == $past
+              (align_word_o) + 1'b1) || (align_word_o == '0))), clk_i, rst_ni)
+  `DBK_ASSERT_KNOWN(align_valid_known_a, align_valid_o, clk_i, rst_ni)
+  `DBK_ASSERT_KNOWN(align_fail_known_a, align_valid_o ? align_fail_o : '0, clk_i, rst_ni)
+  `DBK_COVER(playback_bcn_c, pb_active_i && pb_bcn_valid_i, clk_i, rst_ni)
+
+endmodule
