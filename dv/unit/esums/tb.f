@@ -1,0 +1,2 @@
+-f rtl/esums/esums.f
+dv/unit/esums/tb_esums.sv

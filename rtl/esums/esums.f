@@ -1,0 +1,3 @@
+rtl/esums/dbk_esums_csa.sv
+rtl/esums/dbk_esums_regs.sv
+rtl/esums/dbk_esums.sv

@@ -1,0 +1,1 @@
+rtl/tower_stream/dbk_tower_stream.sv
