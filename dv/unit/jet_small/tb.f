@@ -1,0 +1,8 @@
++define+DBK_CORE_ETA=4
++define+DBK_CORE_PHI=8
++define+DBK_JET_WINDOW=7
+-f rtl/pileup/pileup.f
+-f rtl/jet/jet.f
+dv/unit/jet/jet_model_pkg.sv
+dv/unit/jet/tb_jet.sv
+dv/unit/jet_small/tb_jet_small.sv

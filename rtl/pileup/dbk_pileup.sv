@@ -1,0 +1,269 @@
+// ============================================================================
+// dbk_pileup.sv : row pile-up densities and jet subtraction terms
+// ============================================================================
+
+module dbk_pileup
+  import dbk_pkg::*;
+  import dbk_reg_pkg::*;
+  import dbk_recip_pkg::*;
+(
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+
+    // Row-group stream
+    input  logic                                           rows_valid_i,
+    input  logic       [GROUP_W-1:0]                       rows_group_i,
+    input  logic                                           rows_first_i,
+    input  logic                                           rows_flush_i,
+    input  row_group_t                                     rows_i,
+
+    // Register bus
+    input  logic                                           cfg_commit_i,
+    input  reg_req_t                                       reg_req_i,
+    output reg_rsp_t                                       reg_rsp_o,
+
+    // Subtraction terms of the rows of one core group
+    output logic                                           pu_valid_o,
+    output logic       [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu_o
+);
+
+  `include "dbk_assert.svh"
+
+  // ==========================================================================
+  // Geometry and pipeline
+  // ==========================================================================
+  // verilog_format: off
+  localparam int CHUNK         = 8;
+  localparam int NUM_CHUNKS    = (PHI + CHUNK - 1) / CHUNK;
+  localparam int CHUNK_SUM_W   = TOTAL_W + $clog2(CHUNK);
+  localparam int CHUNK_COUNT_W = $clog2(CHUNK + 1);
+  localparam int COUNT_W       = $clog2(PHI + 1);
+  localparam int RHO_SHIFT     = 8;
+  localparam int PRODUCT_W     = PU_SUM_W + RECIP_W;
+  localparam int FRAME_ROWS    = 3 * ROWS_PER_GROUP;
+  localparam int WINDOW_LO     = ROWS_PER_GROUP - JET_HALF;
+  localparam int WINDOW_SUM_W  = RHO_W + $clog2(JET_WINDOW);
+  localparam int PU_SHIFT      = 8;
+  localparam int SCALED_W      = PU_SHIFT + PU_TERM_W + 2;
+  localparam int PU_ROUND      = 1 << (PU_SHIFT - 1);
+  localparam int PU_LATENCY    = 8;
+  // verilog_format: on
+
+  // ==========================================================================
+  // PU_THRESHOLD register
+  // ==========================================================================
+  // verilog_format: off
+  localparam int THRESHOLD_W = TOTAL_W;
+  localparam int RANGE_LSB   = 6;
+  localparam int WORD_LSB    = $clog2(REG_DATA_W / 8);
+  // verilog_format: on
+
+  logic                   reg_in_range;
+  logic                   reg_hit;
+  logic [THRESHOLD_W-1:0] reg_merged;
+  logic [THRESHOLD_W-1:0] threshold_shadow_q;
+  logic [THRESHOLD_W-1:0] threshold_active_q;
+  reg_rsp_t               reg_rsp_q;
+
+  assign reg_in_range = reg_req_i.addr[REG_ADDR_W-1:RANGE_LSB]
+                     == PU_THRESHOLD_ADDR[REG_ADDR_W-1:RANGE_LSB];
+  assign reg_hit      = reg_req_i.addr[RANGE_LSB-1:WORD_LSB]
+                     == PU_THRESHOLD_ADDR[RANGE_LSB-1:WORD_LSB];
+
+  always_comb begin
+    for (int b = 0; b < THRESHOLD_W; b++) begin
+      reg_merged[b] = reg_req_i.strb[b/8] ? reg_req_i.wdata[b] : threshold_shadow_q[b];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      threshold_shadow_q <= THRESHOLD_W'(PU_THRESHOLD_RESET);
+      threshold_active_q <= THRESHOLD_W'(PU_THRESHOLD_RESET);
+      reg_rsp_q          <= '0;
+    end else begin
+      reg_rsp_q <= '0;
+      if (reg_req_i.valid && reg_in_range) begin
+        reg_rsp_q.ready <= 1'b1;
+        reg_rsp_q.error <= !reg_hit;
+        if (reg_hit && reg_req_i.write) begin
+          threshold_shadow_q <= reg_merged;
+        end
+        if (reg_hit && !reg_req_i.write) begin
+          reg_rsp_q.rdata <= REG_DATA_W'(threshold_shadow_q);
+        end
+      end
+      if (cfg_commit_i) begin
+        threshold_active_q <= threshold_shadow_q;
+      end
+    end
+  end
+
+  assign reg_rsp_o = reg_rsp_q;
+
+  // ==========================================================================
+  // Towers below threshold
+  // ==========================================================================
+  logic [TOTAL_W-1:0] kept_q [ROWS_PER_GROUP][PHI];
+  logic               below_q[ROWS_PER_GROUP][PHI];
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      for (int c = 0; c < PHI; c++) begin
+        logic [TOTAL_W-1:0] total;
+        logic               below;
+        total         = TOTAL_W'(rows_i[r][c].em) + TOTAL_W'(rows_i[r][c].had);
+        below         = rows_i[r][c].valid && (total < threshold_active_q);
+        below_q[r][c] <= below;
+        kept_q[r][c]  <= below ? total : '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Row sums and counts
+  // ==========================================================================
+  logic [CHUNK_SUM_W-1:0]   chunk_sum_q  [ROWS_PER_GROUP][NUM_CHUNKS];
+  logic [CHUNK_COUNT_W-1:0] chunk_count_q[ROWS_PER_GROUP][NUM_CHUNKS];
+  logic [PU_SUM_W-1:0]      row_sum_q    [ROWS_PER_GROUP];
+  logic [COUNT_W-1:0]       row_count_q  [ROWS_PER_GROUP];
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      for (int k = 0; k < NUM_CHUNKS; k++) begin
+        logic [CHUNK_SUM_W-1:0]   sum;
+        logic [CHUNK_COUNT_W-1:0] count;
+        sum   = '0;
+        count = '0;
+        for (int c = CHUNK * k; c < CHUNK * (k + 1) && c < PHI; c++) begin
+          sum   = sum + CHUNK_SUM_W'(kept_q[r][c]);
+          count = count + CHUNK_COUNT_W'(below_q[r][c]);
+        end
+        chunk_sum_q[r][k]   <= sum;
+        chunk_count_q[r][k] <= count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      logic [PU_SUM_W-1:0] sum;
+      logic [COUNT_W-1:0]  count;
+      sum   = '0;
+      count = '0;
+      for (int k = 0; k < NUM_CHUNKS; k++) begin
+        sum   = sum + PU_SUM_W'(chunk_sum_q[r][k]);
+        count = count + COUNT_W'(chunk_count_q[r][k]);
+      end
+      row_sum_q[r]   <= sum;
+      row_count_q[r] <= count;
+    end
+  end
+
+  // ==========================================================================
+  // Densities
+  // ==========================================================================
+  logic [RECIP_W-1:0]   recip_q     [ROWS_PER_GROUP];
+  logic [PU_SUM_W-1:0]  row_sum_d1_q[ROWS_PER_GROUP];
+  logic [PRODUCT_W-1:0] product     [ROWS_PER_GROUP];
+  logic [RHO_W-1:0]     rho_q       [WINDOW_LO:FRAME_ROWS-1];
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      recip_q[r]      <= recip(RECIP_INDEX_W'(row_count_q[r]));
+      row_sum_d1_q[r] <= row_sum_q[r];
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      product[r] = PRODUCT_W'(row_sum_d1_q[r]) * PRODUCT_W'(recip_q[r]);
+    end
+  end
+
+  // The frame holds the densities of three groups, oldest first, and shifts
+  // every cycle because the groups of a crossing arrive back to back.
+  always_ff @(posedge clk_i) begin
+    for (int f = WINDOW_LO; f < FRAME_ROWS - ROWS_PER_GROUP; f++) begin
+      rho_q[f] <= rho_q[f+ROWS_PER_GROUP];
+    end
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      rho_q[FRAME_ROWS-ROWS_PER_GROUP+r] <= product[r][RHO_SHIFT+:RHO_W];
+    end
+  end
+
+  // ==========================================================================
+  // Subtraction terms
+  // ==========================================================================
+  logic [WINDOW_SUM_W-1:0] window_sum_q[ROWS_PER_GROUP];
+  logic [SCALED_W-1:0]     scaled      [ROWS_PER_GROUP];
+  logic [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < ROWS_PER_GROUP; i++) begin
+      logic [WINDOW_SUM_W-1:0] sum;
+      sum = '0;
+      for (int f = ROWS_PER_GROUP + i - JET_HALF; f <= ROWS_PER_GROUP + i + JET_HALF; f++) begin
+        sum = sum + WINDOW_SUM_W'(rho_q[f]);
+      end
+      window_sum_q[i] <= sum;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ROWS_PER_GROUP; i++) begin
+      scaled[i] = SCALED_W'(JET_WINDOW) * SCALED_W'(window_sum_q[i]) + SCALED_W'(PU_ROUND);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < ROWS_PER_GROUP; i++) begin
+      pu_q[i] <= scaled[i][PU_SHIFT+:PU_TERM_W];
+    end
+  end
+
+  assign pu_o = pu_q;
+
+  // ==========================================================================
+  // Output control
+  // ==========================================================================
+  logic [PU_LATENCY-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[PU_LATENCY-2:0],
+                  rows_valid_i && (rows_group_i >= GROUP_W'(1))
+                  && (rows_group_i <= GROUP_W'(CORE_GROUPS))};
+    end
+  end
+
+  assign pu_valid_o = valid_q[PU_LATENCY-1];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  `DBK_ASSERT(first_is_group_zero_a,
+              rows_valid_i && rows_first_i |-> rows_group_i == '0, clk_i, rst_ni)
+  `DBK_ASSERT(flush_is_zero_a, rows_valid_i && rows_flush_i |-> rows_i == '0, clk_i, rst_ni)
+  `DBK_ASSERT(reg_rsp_after_req_a, reg_rsp_o.ready |-> $past(reg_req_i.valid), clk_i, rst_ni)
+  `DBK_ASSERT_KNOWN(pu_valid_known_a, pu_valid_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Densities are bounded by 256 times the largest total, so the product
+  // never carries past the density field.
+  logic rho_overflow;
+
+  always_comb begin
+    rho_overflow = 1'b0;
+    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
+      rho_overflow |= (product[r] >> (RHO_SHIFT + RHO_W)) != '0;
+      rho_overflow |= (scaled[r] >> (PU_SHIFT + PU_TERM_W)) != '0;
+    end
+  end
+
+  `DBK_ASSERT(no_density_overflow_a, !rho_overflow, clk_i, rst_ni)
+`endif
+
+endmodule

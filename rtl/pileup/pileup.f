@@ -1,0 +1,2 @@
+rtl/pileup/dbk_recip_pkg.sv
+rtl/pileup/dbk_pileup.sv
