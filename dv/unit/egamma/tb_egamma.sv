@@ -1,0 +1,685 @@
+// ============================================================================
+// tb_egamma.sv : electron/photon finder unit test
+// ============================================================================
+
+module tb_egamma;
+  import dbk_pkg::*;
+  import dbk_reg_pkg::*;
+
+  // Cycles from the rows_first_i cycle to the batch of core group 0, as documented
+  localparam int LATENCY = 8;
+  localparam int WATCHDOG = 200000;
+  localparam int ET_LIMIT = 1023;
+  localparam int GAP_CYCLES = 2;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  // The first edge comes after reset has been asserted
+  initial begin
+    clk = 1'b0;
+    #2;
+    forever #1 clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic                     rows_valid;
+  logic       [GROUP_W-1:0] rows_group;
+  logic                     rows_first;
+  logic                     rows_flush;
+  row_group_t               rows;
+  logic                     cfg_commit;
+  reg_req_t                 reg_req;
+  reg_rsp_t                 reg_rsp;
+  logic                     eg_valid;
+  logic                     eg_first;
+  eg_batch_t                eg_batch;
+
+  dbk_egamma u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rows_valid_i(rows_valid),
+      .rows_group_i(rows_group),
+      .rows_first_i(rows_first),
+      .rows_flush_i(rows_flush),
+      .rows_i      (rows),
+      .cfg_commit_i(cfg_commit),
+      .reg_req_i   (reg_req),
+      .reg_rsp_o   (reg_rsp),
+      .eg_valid_o  (eg_valid),
+      .eg_first_o  (eg_first),
+      .eg_batch_o  (eg_batch)
+  );
+
+  // ==========================================================================
+  // Tower arrays and configuration model
+  // ==========================================================================
+  int em[ETA][PHI];
+  int had[ETA][PHI];
+
+  int active_threshold;
+  int active_had_fraction;
+  int active_iso_fraction;
+  int shadow_threshold;
+  int shadow_had_fraction;
+  int shadow_iso_fraction;
+
+  int errors;
+  int batches_checked;
+  int objects_checked;
+  int crossings_sent;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void clear_array();
+    for (int r = 0; r < ETA; r++) begin
+      for (int c = 0; c < PHI; c++) begin
+        em[r][c]  = 0;
+        had[r][c] = 0;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reference finder, written from the specification
+  // ==========================================================================
+  function automatic int em_at(input int r, input int c);
+    if (r < 0 || r >= ETA || c < 0 || c >= PHI) return 0;
+    return em[r][c];
+  endfunction
+
+  function automatic int had_at(input int r, input int c);
+    if (r < 0 || r >= ETA || c < 0 || c >= PHI) return 0;
+    return had[r][c];
+  endfunction
+
+  // Outside positions keep the raster index they would have
+  function automatic bit beats(input int r1, input int c1, input int r2, input int c2);
+    int v1;
+    int v2;
+    v1 = em_at(r1, c1);
+    v2 = em_at(r2, c2);
+    if (v1 != v2) return v1 > v2;
+    return (r1 * PHI + c1) < (r2 * PHI + c2);
+  endfunction
+
+  typedef obj_t expected_t[CORE_GROUPS][EG_BATCH];
+
+  int reference_objects;
+
+  function automatic void reference(output expected_t expected, output int seeds_found);
+    int seeds_in_tile[NUM_EG_TILES];
+    seeds_found = 0;
+    for (int t = 0; t < NUM_EG_TILES; t++) seeds_in_tile[t] = 0;
+    for (int b = 0; b < CORE_GROUPS; b++) begin
+      for (int i = 0; i < EG_BATCH; i++) expected[b][i] = '0;
+    end
+
+    for (int r = HALO; r < HALO + CORE_ETA; r++) begin
+      for (int c = HALO; c < HALO + CORE_PHI; c++) begin
+        bit   seed;
+        int   cluster;
+        int   had_sum;
+        int   sum5;
+        int   sum3;
+        int   ring;
+        bit   sat;
+        int   tile;
+        obj_t obj;
+
+        seed = (em[r][c] >= active_threshold) && (em[r][c] > 0);
+        for (int dr = -1; dr <= 1; dr++) begin
+          for (int dc = -1; dc <= 1; dc++) begin
+            if ((dr != 0 || dc != 0) && !beats(r, c, r + dr, c + dc)) seed = 0;
+          end
+        end
+        if (!seed) continue;
+
+        seeds_found++;
+        tile = ((r - HALO) / EG_TILE) * EG_TILES_PER_ROW + (c - HALO) / EG_TILE;
+        seeds_in_tile[tile]++;
+        if (seeds_in_tile[tile] > 1) fail($sformatf("reference: two seeds in tile %0d", tile));
+
+        cluster = 0;
+        for (int r0 = r - 1; r0 <= r; r0++) begin
+          for (int c0 = c - 1; c0 <= c; c0++) begin
+            int quad;
+            quad = em_at(r0, c0) + em_at(r0, c0 + 1) + em_at(r0 + 1, c0) + em_at(r0 + 1, c0 + 1);
+            if (quad > cluster) cluster = quad;
+          end
+        end
+
+        had_sum = 0;
+        sum3    = 0;
+        sum5    = 0;
+        sat     = 0;
+        for (int dr = -2; dr <= 2; dr++) begin
+          for (int dc = -2; dc <= 2; dc++) begin
+            int total;
+            total = em_at(r + dr, c + dc) + had_at(r + dr, c + dc);
+            sum5 += total;
+            if (dr >= -1 && dr <= 1 && dc >= -1 && dc <= 1) begin
+              sum3 += total;
+              had_sum += had_at(r + dr, c + dc);
+              if (em_at(r + dr, c + dc) == ET_LIMIT) sat = 1;
+            end
+          end
+        end
+        ring = sum5 - sum3;
+
+        if (128 * had_sum > active_had_fraction * cluster) continue;
+
+        obj                                    = '0;
+        obj.valid                              = 1'b1;
+        obj.iso                                = (128 * ring <= active_iso_fraction * cluster);
+        obj.sat                                = sat;
+        obj.eta                                = OBJ_ETA_W'(r - HALO);
+        obj.phi                                = OBJ_PHI_W'(c - HALO);
+        obj.et                                 = sat ? 16'hFFFF : OBJ_ET_W'(cluster);
+        expected[tile/EG_BATCH][tile%EG_BATCH] = obj;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Expectations and monitor
+  // ==========================================================================
+  typedef struct {
+    int   cycle;
+    bit   first;
+    obj_t batch[EG_BATCH];
+  } pending_t;
+
+  pending_t pending         [$];
+  bit       checking = 1'b0;
+
+  always @(posedge clk) begin
+    if (!checking) begin
+      pending.delete();
+    end else if (!rst_n) begin
+      pending.delete();
+      if (eg_valid === 1'b1) fail("eg_valid_o during reset");
+    end else if (eg_valid !== 1'b0) begin
+      if (pending.size() == 0) begin
+        fail("unexpected eg_valid_o");
+      end else begin
+        pending_t entry;
+        entry = pending.pop_front();
+        if (entry.cycle != cycle) begin
+          fail($sformatf("batch at cycle %0d expected at %0d", cycle, entry.cycle));
+        end
+        if (eg_first !== entry.first)
+          fail($sformatf("eg_first_o %b expected %b", eg_first, entry.first));
+        for (int i = 0; i < EG_BATCH; i++) begin
+          if (eg_batch[i] !== entry.batch[i]) begin
+            fail($sformatf("element %0d got %h expected %h", i, eg_batch[i], entry.batch[i]));
+          end
+          if (entry.batch[i].valid) objects_checked++;
+        end
+        batches_checked++;
+      end
+    end else if (pending.size() > 0 && pending[0].cycle < cycle) begin
+      fail($sformatf("batch due at cycle %0d missing", pending[0].cycle));
+      void'(pending.pop_front());
+    end
+  end
+
+  // ==========================================================================
+  // Row-group stream
+  // ==========================================================================
+  task automatic idle_stream();
+    rows_valid = 1'b0;
+    rows_first = 1'b0;
+    rows_flush = 1'b0;
+    rows_group = '0;
+    rows       = '0;
+  endtask
+
+  // Sends the current arrays as one crossing slot and queues its batches.
+  task automatic send_crossing();
+    expected_t expected;
+    int seeds;
+    int first_cycle;
+
+    reference(expected, seeds);
+    reference_objects += seeds;
+
+    for (int t = 0; t < CROSSING_CYCLES; t++) begin
+      row_group_t group_rows;
+      group_rows = '0;
+      if (t < NUM_GROUPS) begin
+        for (int k = 0; k < ROWS_PER_GROUP; k++) begin
+          for (int c = 0; c < PHI; c++) begin
+            int r;
+            r = ROWS_PER_GROUP * t + k;
+            group_rows[k][c].em    = ET_W'(em[r][c]);
+            group_rows[k][c].had   = ET_W'(had[r][c]);
+            group_rows[k][c].valid = (em[r][c] != 0 || had[r][c] != 0) ? 1'b1 : 1'($urandom);
+          end
+        end
+      end
+      if (t == 0) begin
+        first_cycle = cycle;
+        for (int b = 0; b < CORE_GROUPS; b++) begin
+          pending_t entry;
+          entry.cycle = first_cycle + LATENCY + b;
+          entry.first = (b == 0);
+          for (int i = 0; i < EG_BATCH; i++) entry.batch[i] = expected[b][i];
+          pending.push_back(entry);
+        end
+      end
+      rows_valid = (t <= NUM_GROUPS);
+      rows_first = (t == 0);
+      rows_flush = (t == NUM_GROUPS);
+      rows_group = GROUP_W'((t <= NUM_GROUPS) ? t : 0);
+      rows       = group_rows;
+      @(negedge clk);
+    end
+
+    crossings_sent++;
+    idle_stream();
+  endtask
+
+  task automatic drain();
+    int limit;
+    limit = 0;
+    while (pending.size() > 0 && limit < 100) begin
+      @(negedge clk);
+      limit++;
+    end
+    repeat (GAP_CYCLES) @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Register bus
+  // ==========================================================================
+  task automatic reg_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [REG_DATA_W-1:0] wdata, input logic [3:0] strb,
+                            output logic [REG_DATA_W-1:0] rdata, output bit error);
+    int waited;
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = addr;
+    reg_req.wdata = wdata;
+    reg_req.strb  = strb;
+    @(negedge clk);
+    reg_req.valid = 1'b0;
+    waited = 0;
+    while (reg_rsp.ready !== 1'b1 && waited < 8) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (reg_rsp.ready !== 1'b1) fail($sformatf("no response to %h", addr));
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+    @(negedge clk);
+    if (reg_rsp !== '0) fail($sformatf("response to %h not a single pulse", addr));
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                           input logic [3:0] strb, input bit expect_error);
+    logic [REG_DATA_W-1:0] rdata;
+    bit error;
+    reg_access(1'b1, addr, data, strb, rdata, error);
+    if (error != expect_error)
+      fail($sformatf("write %h error %b expected %b", addr, error, expect_error));
+  endtask
+
+  task automatic reg_check(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] value,
+                           input bit expect_error);
+    logic [REG_DATA_W-1:0] rdata;
+    bit error;
+    reg_access(1'b0, addr, '0, '0, rdata, error);
+    if (error != expect_error)
+      fail($sformatf("read %h error %b expected %b", addr, error, expect_error));
+    if (!error && rdata !== value)
+      fail($sformatf("read %h got %h expected %h", addr, rdata, value));
+  endtask
+
+  task automatic configure(input int threshold, input int had_fraction, input int iso_fraction);
+    reg_write(EG_SEED_THRESHOLD_ADDR, threshold, 4'hF, 1'b0);
+    reg_write(EG_HAD_FRACTION_ADDR, had_fraction, 4'hF, 1'b0);
+    reg_write(EG_ISO_FRACTION_ADDR, iso_fraction, 4'hF, 1'b0);
+    shadow_threshold    = threshold;
+    shadow_had_fraction = had_fraction;
+    shadow_iso_fraction = iso_fraction;
+  endtask
+
+  task automatic commit();
+    cfg_commit = 1'b1;
+    @(negedge clk);
+    cfg_commit = 1'b0;
+    active_threshold    = shadow_threshold;
+    active_had_fraction = shadow_had_fraction;
+    active_iso_fraction = shadow_iso_fraction;
+  endtask
+
+  // The copy must take the shadow as it was before the write of the same cycle
+  task automatic write_during_commit(input logic [REG_ADDR_W-1:0] addr, input int value);
+    int waited;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = addr;
+    reg_req.wdata = value;
+    reg_req.strb  = 4'hF;
+    cfg_commit    = 1'b1;
+    @(negedge clk);
+    reg_req.valid = 1'b0;
+    cfg_commit    = 1'b0;
+    active_threshold    = shadow_threshold;
+    active_had_fraction = shadow_had_fraction;
+    active_iso_fraction = shadow_iso_fraction;
+    waited = 0;
+    while (reg_rsp.ready !== 1'b1 && waited < 8) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (reg_rsp.ready !== 1'b1 || reg_rsp.error !== 1'b0) fail("write during commit");
+    @(negedge clk);
+    case (addr)
+      EG_SEED_THRESHOLD_ADDR: shadow_threshold = value;
+      EG_HAD_FRACTION_ADDR:   shadow_had_fraction = value;
+      default:                shadow_iso_fraction = value;
+    endcase
+  endtask
+
+  function automatic void reset_config();
+    active_threshold    = EG_SEED_THRESHOLD_RESET;
+    active_had_fraction = EG_HAD_FRACTION_RESET;
+    active_iso_fraction = EG_ISO_FRACTION_RESET;
+    shadow_threshold    = EG_SEED_THRESHOLD_RESET;
+    shadow_had_fraction = EG_HAD_FRACTION_RESET;
+    shadow_iso_fraction = EG_ISO_FRACTION_RESET;
+  endfunction
+
+  // ==========================================================================
+  // Array generators
+  // ==========================================================================
+  function automatic void random_array(input int occupancy, input int em_max, input int had_max);
+    clear_array();
+    for (int r = 0; r < ETA; r++) begin
+      for (int c = 0; c < PHI; c++) begin
+        if ($urandom_range(99) < occupancy) begin
+          em[r][c]  = $urandom_range(1, em_max);
+          had[r][c] = $urandom_range(0, had_max);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int core_row();
+    return $urandom_range(HALO + 1, HALO + CORE_ETA - 5);
+  endfunction
+
+  function automatic int core_column();
+    return $urandom_range(HALO + 1, HALO + CORE_PHI - 5);
+  endfunction
+
+  // Rectangle of equal EM towers inside the core
+  function automatic void plateau(input int height, input int width, input int value);
+    int r0;
+    int c0;
+    clear_array();
+    r0 = $urandom_range(HALO, HALO + CORE_ETA - height);
+    c0 = $urandom_range(HALO, HALO + CORE_PHI - width);
+    for (int r = r0; r < r0 + height; r++) begin
+      for (int c = c0; c < c0 + width; c++) em[r][c] = value;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+  task automatic expect_objects(input int count, input string what);
+    expected_t expected;
+    int seeds;
+    int kept;
+    reference(expected, seeds);
+    kept = 0;
+    for (int b = 0; b < CORE_GROUPS; b++) begin
+      for (int i = 0; i < EG_BATCH; i++) kept += int'(expected[b][i].valid);
+    end
+    if (kept != count)
+      fail($sformatf("%s: reference gives %0d objects, case needs %0d", what, kept, count));
+  endtask
+
+  task automatic run_random(input int count);
+    int occupancy[4] = '{3, 15, 50, 100};
+    int em_max[4] = '{1023, 40, 6, 1023};
+    for (int n = 0; n < count; n++) begin
+      random_array(occupancy[n%4], em_max[(n/4)%4], (n % 3 == 0) ? 1023 : 20);
+      if (n % 7 == 0) begin
+        for (int k = 0; k < 6; k++) em[$urandom_range(ETA-1)][$urandom_range(PHI-1)] = ET_LIMIT;
+      end
+      send_crossing();
+    end
+  endtask
+
+  task automatic run_plateaus();
+    int shapes[5][2] = '{'{2, 2}, '{3, 3}, '{1, 5}, '{5, 1}, '{2, 7}};
+    for (int n = 0; n < 40; n++) begin
+      plateau(shapes[n%5][0], shapes[n%5][1], $urandom_range(active_threshold + 1, 400));
+      expect_objects(1, "plateau");
+      send_crossing();
+    end
+  endtask
+
+  task automatic run_halo();
+    int c;
+    int r;
+    for (int n = 0; n < 8; n++) begin
+      clear_array();
+      c = core_column();
+      r = core_row();
+      case (n % 4)
+        0: begin
+          // Halo row above the core beats the first core row
+          em[HALO-1][c] = 200;
+          em[HALO][c]   = (n < 4) ? 100 : 200;
+          expect_objects(0, "halo above");
+        end
+        1: begin
+          // Halo row below the core, equal values go to the core tower
+          em[HALO+CORE_ETA][c]   = (n < 4) ? 300 : 150;
+          em[HALO+CORE_ETA-1][c] = 150;
+          expect_objects((n < 4) ? 0 : 1, "halo below");
+        end
+        2: begin
+          em[r][HALO-1] = 90;
+          em[r][HALO]   = (n < 4) ? 50 : 90;
+          expect_objects(0, "halo left");
+        end
+        default: begin
+          em[r][HALO+CORE_PHI]   = (n < 4) ? 91 : 90;
+          em[r][HALO+CORE_PHI-1] = 90;
+          expect_objects((n < 4) ? 0 : 1, "halo right");
+        end
+      endcase
+      send_crossing();
+    end
+  endtask
+
+  task automatic run_saturated();
+    for (int n = 0; n < 12; n++) begin
+      random_array(20, 300, 10);
+      for (int k = 0; k < 4; k++) begin
+        int r;
+        int c;
+        r = $urandom_range(HALO - 1, HALO + CORE_ETA);
+        c = $urandom_range(HALO - 1, HALO + CORE_PHI);
+        em[r][c] = ET_LIMIT;
+        if (n % 2 == 1) em[r][c+1] = ET_LIMIT;
+      end
+      send_crossing();
+    end
+  endtask
+
+  // Seed of 256 alone, so the cluster is 256 and each fraction step is 2 GeV
+  task automatic run_boundaries();
+    for (int n = 0; n < 24; n++) begin
+      int r;
+      int c;
+      int offset;
+      clear_array();
+      r = core_row();
+      c = core_column();
+      offset = n % 3 - 1;
+      em[r][c] = 256;
+      if (n < 12) begin
+        if (active_had_fraction == 0 && offset < 0) offset = 0;
+        had[r+(n%3)-1][c+1] = 2 * active_had_fraction + offset;
+        expect_objects((offset > 0) ? 0 : 1, "had boundary");
+      end else begin
+        if (active_iso_fraction == 0 && offset < 0) offset = 0;
+        had[r+2][c-1+(n%3)] = 2 * active_iso_fraction + offset;
+        expect_objects(1, "iso boundary");
+      end
+      send_crossing();
+    end
+  endtask
+
+  task automatic run_threshold();
+    for (int n = 0; n < 6; n++) begin
+      clear_array();
+      em[core_row()][core_column()] = (active_threshold + (n % 3) > 0) ?
+          active_threshold + (n % 3) - 1 : 0;
+      send_crossing();
+    end
+  endtask
+
+  task automatic run_registers();
+    reg_check(EG_SEED_THRESHOLD_ADDR, EG_SEED_THRESHOLD_RESET, 1'b0);
+    reg_check(EG_HAD_FRACTION_ADDR, EG_HAD_FRACTION_RESET, 1'b0);
+    reg_check(EG_ISO_FRACTION_ADDR, EG_ISO_FRACTION_RESET, 1'b0);
+    reg_check(EG_SEED_THRESHOLD_ADDR + 20'h00C, 0, 1'b1);
+    reg_write(EG_SEED_THRESHOLD_ADDR + 20'h03C, 32'h1, 4'hF, 1'b1);
+
+    // Byte strobes and unused bits
+    reg_write(EG_SEED_THRESHOLD_ADDR, 32'hFFFF_FF55, 4'h1, 1'b0);
+    reg_check(EG_SEED_THRESHOLD_ADDR, 32'h55, 1'b0);
+    reg_write(EG_SEED_THRESHOLD_ADDR, 32'h0000_0300, 4'h2, 1'b0);
+    reg_check(EG_SEED_THRESHOLD_ADDR, 32'h355, 1'b0);
+    reg_write(EG_HAD_FRACTION_ADDR, 32'hABCD_EF12, 4'hE, 1'b0);
+    reg_check(EG_HAD_FRACTION_ADDR, EG_HAD_FRACTION_RESET, 1'b0);
+    reg_write(EG_ISO_FRACTION_ADDR + 20'h1, 32'h0000_00C3, 4'hF, 1'b0);
+    reg_check(EG_ISO_FRACTION_ADDR, 32'hC3, 1'b0);
+    shadow_threshold    = 32'h355;
+    shadow_iso_fraction = 32'hC3;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    errors            = 0;
+    batches_checked   = 0;
+    objects_checked   = 0;
+    crossings_sent    = 0;
+    reference_objects = 0;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+    reset_config();
+    clear_array();
+
+    rst_n      = 1'b1;
+    cfg_commit = 1'b0;
+    reg_req    = '0;
+    idle_stream();
+    #1 rst_n = 1'b0;
+    checking = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Register access, then shadow writes that must not act before a commit
+    run_registers();
+    run_random(4);
+    run_threshold();
+    drain();
+    commit();
+    run_random(4);
+    drain();
+
+    // Reset configuration for the directed cases
+    configure(EG_SEED_THRESHOLD_RESET, EG_HAD_FRACTION_RESET, EG_ISO_FRACTION_RESET);
+    commit();
+    run_plateaus();
+    run_halo();
+    run_saturated();
+    run_boundaries();
+    run_threshold();
+    drain();
+
+    // Write in the commit cycle
+    configure(10, 32, 32);
+    commit();
+    reg_write(EG_SEED_THRESHOLD_ADDR, 20, 4'hF, 1'b0);
+    shadow_threshold = 20;
+    write_during_commit(EG_SEED_THRESHOLD_ADDR, 30);
+    run_threshold();
+    drain();
+    commit();
+    run_threshold();
+    drain();
+
+    // Other fractions and thresholds
+    for (int k = 0; k < 6; k++) begin
+      configure($urandom_range(0, 60), $urandom_range(1, 255), $urandom_range(0, 255));
+      if (k == 5) configure(0, 0, 0);
+      commit();
+      run_boundaries();
+      run_random(16);
+      run_threshold();
+      drain();
+    end
+
+    // Reset in the middle of a crossing, then a fresh stream
+    configure(3, 200, 100);
+    commit();
+    fork
+      begin
+        run_random(3);
+      end
+      begin
+        repeat (13) @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join
+    idle_stream();
+    reset_config();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    reg_check(EG_SEED_THRESHOLD_ADDR, EG_SEED_THRESHOLD_RESET, 1'b0);
+    run_random(8);
+    run_plateaus();
+    drain();
+
+    $display("crossings %0d, batches %0d, objects %0d, reference seeds %0d", crossings_sent,
+             batches_checked, objects_checked, reference_objects);
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    if (batches_checked == 0 || objects_checked < crossings_sent) begin
+      $display("TEST FAILED: too little checked");
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/sorter/dbk_sorter.sv
