@@ -1,0 +1,1 @@
+rtl/top/dbk_top.sv
