@@ -1,0 +1,364 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check.py : compare one top-level run with the reference model
+# ============================================================================
+
+import os
+import sys
+from collections import Counter
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from config import LATENCY_LIMIT, Build
+from counters import CounterCheck
+from frames import output_field, output_frame, record_words
+from independent import ACCURACY_RUN_CROSSINGS, SCIPY_ERROR, IndependentCheck
+from links import STATUS_GOOD, STATUS_NAMES, align_epoch, split_lanes
+from logs import LogError, read_run
+from readout import ReadoutCheck
+from timing import Timeline
+from trigger import process_crossing
+
+MAX_CASES = 8
+
+RULE_LANE = ("a lane outcome depends on whether link words of the first 16 cycles after "
+             "the core reset release reached the receiver")
+
+# Frames of an excluded span may land anywhere between the earliest and the
+# latest read of its crossings, so the span is widened by the ALIGN_LATENCY range.
+ALIGN_LATENCY_MIN = 28
+
+# Largest latency tried when placing frames, beyond the limit so a late design is reported
+PLACE_LIMIT = 100
+ALIGN_LATENCY_MAX = 34
+
+
+def describe(crossing):
+    if crossing is None:
+        return "run"
+    return (f"crossing data BCN {crossing.data_bcn} orbit {crossing.data_orbit} "
+            f"cycle {crossing.cycle}")
+
+
+class Checker:
+
+    def __init__(self, rundir, latency_hint=None):
+        self.rundir = rundir
+        self.latency_hint = latency_hint
+        self.expected_frames = {}
+        self.timeline = None
+        self.failures = []
+        self.cases = []
+        self.mismatches = 0
+        self.excluded = Counter()
+        self.lane_failures = Counter()
+        self.latency = None
+        self.frames_seen = 0
+        self.frames_compared = 0
+        self.frames_excluded = 0
+        self.crossings = 0
+        self.records = {}
+
+    def case(self, crossing, field, expected, seen):
+        self.mismatches += 1
+        if len(self.cases) < MAX_CASES:
+            self.cases.append((crossing, field, expected, seen))
+
+    # ------------------------------------------------------------------------
+    # Output frames of one epoch
+    # ------------------------------------------------------------------------
+    def place(self, crossings, mine, seen):
+        """Latency from T0 that puts the most frames on a crossing with their labels.
+
+        Only the placement uses the labels. Every placed frame is still compared in
+        full, so a wrong label still fails.
+        """
+        by_t0 = {c.t0: c for c in crossings}
+        first = mine[0] - crossings[0].t0
+        best = first
+        best_count = -1
+        for latency in range(first % 9, PLACE_LIMIT, 9):
+            count = 0
+            for frame_cycle in mine:
+                crossing = by_t0.get(frame_cycle - latency)
+                if crossing is not None:
+                    header = seen[frame_cycle][0]
+                    if (header >> 38 & 0xFFF == crossing.data_bcn
+                            and header >> 6 & 0xFFFFFFFF == crossing.data_orbit):
+                        count += 1
+            if count > best_count:
+                best = latency
+                best_count = count
+        if best_count == 0:
+            best = first
+        if best != first:
+            self.failures.append(f"first output frame after the reset in cycle "
+                                 f"{crossings[0].cycle} is not the frame of the first crossing")
+        return best
+
+    def check_epoch(self, epoch, streams, seen, independent):
+        build = self.build
+        crossings = epoch.crossings
+        self.crossings += len(crossings)
+        if not crossings:
+            for frame_cycle in sorted(f for f in seen if epoch.release <= f < epoch.stop):
+                self.case(None, f"output frame at cycle {frame_cycle}", "no frame",
+                          "frame before the first crossing strobe")
+            return
+        lanes = range(build.num_lanes)
+        reads = []
+        for lane in lanes:
+            reads.append([(c.cycle + c.align_latency, c.data_bcn & 0xFF,
+                           c.physics.lane_enabled(lane), c.physics.scalars["BCN_ERR_LIMIT"])
+                          for c in crossings])
+        settings = [(epoch.release, (crossings[0].physics.scalars["LOCK_GOOD"],
+                                     crossings[0].physics.scalars["LOCK_BAD"]))]
+        settings += [(c.cycle, (c.physics.scalars["LOCK_GOOD"], c.physics.scalars["LOCK_BAD"]))
+                     for c in crossings]
+        aligned = align_epoch(streams, reads, settings, epoch.release, epoch.stop)
+        for crossing in crossings:
+            outcomes = [aligned[lane][crossing.index] for lane in lanes]
+            if crossing.excluded is None and not all(o[2] for o in outcomes):
+                crossing.excluded = RULE_LANE
+            self.counters.lane_statuses(epoch.number, crossing, outcomes)
+
+        mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
+        if mine:
+            latency = self.place(crossings, mine, seen)
+        elif self.latency_hint is not None:
+            latency = self.latency_hint
+        else:
+            if crossings[0].t0 + LATENCY_LIMIT + 8 <= min(epoch.stop, self.logs.end_cycle):
+                self.failures.append(f"no output frame after the core reset release in cycle "
+                                     f"{epoch.release}")
+            return
+        if self.latency is None:
+            self.latency = latency
+        elif latency != self.latency:
+            self.failures.append(f"latency {latency} after the reset in cycle {epoch.release} "
+                                 f"differs from {self.latency}")
+        if not 0 <= latency <= LATENCY_LIMIT:
+            self.failures.append(f"latency {latency} cycles from T0 is outside 0..{LATENCY_LIMIT}")
+
+        spans = []
+        for low, high, _ in epoch.exclusions:
+            spans.append((low + ALIGN_LATENCY_MIN + 8 + latency,
+                          high + ALIGN_LATENCY_MAX + 8 + latency + 9))
+
+        placed = set()
+        for crossing in crossings:
+            outcomes = [aligned[lane][crossing.index] for lane in lanes]
+            frame_cycle = crossing.t0 + latency
+            if crossing.excluded is not None:
+                self.excluded[crossing.excluded] += 1
+                if frame_cycle in seen:
+                    placed.add(frame_cycle)
+                    self.frames_excluded += 1
+                if self.latency_hint is None:
+                    continue
+
+            failed = 0
+            words = []
+            for lane in lanes:
+                status, frame, _ = outcomes[lane]
+                if status != STATUS_GOOD:
+                    failed |= 1 << lane
+                    if crossing.excluded is None:
+                        self.lane_failures[STATUS_NAMES[status]] += 1
+                words.append(frame)
+            result = process_crossing(build, crossing.physics, words, failed)
+            expected = output_frame(result, crossing.data_bcn, crossing.data_orbit, failed)
+            if frame_cycle + 8 < epoch.stop:
+                self.expected_frames[frame_cycle] = expected
+            if crossing.excluded is not None:
+                continue
+            self.records[(epoch.number, crossing.index)] = record_words(
+                result, crossing.data_bcn, crossing.data_orbit, crossing.seq, failed)
+
+            observed = seen.get(frame_cycle)
+            if observed is None:
+                end = self.logs.end_cycle if self.logs.end_known else self.logs.end_cycle - 9
+                if frame_cycle + 8 <= min(end, epoch.stop - 1):
+                    self.case(crossing, "output frame", f"at cycle {frame_cycle}", "missing")
+                independent.windows(crossing, result, None)
+                continue
+            placed.add(frame_cycle)
+            self.frames_compared += 1
+            for index, (want, got) in enumerate(zip(expected, observed)):
+                if want != got:
+                    lane, word = divmod(index, 9)
+                    self.case(crossing, output_field(lane, word, want ^ got),
+                              f"{want:016x}", f"{got:016x}")
+                    break
+            independent.windows(crossing, result, observed)
+            independent.accuracy(crossing, result, observed)
+
+        for frame_cycle in mine:
+            if frame_cycle in placed:
+                continue
+            if any(low <= frame_cycle <= high for low, high in spans):
+                self.frames_excluded += 1
+                continue
+            self.case(None, f"output frame at cycle {frame_cycle}", "no frame",
+                      "frame that matches no crossing")
+
+    # ------------------------------------------------------------------------
+    # Whole run
+    # ------------------------------------------------------------------------
+    def run(self):
+        if SCIPY_ERROR is not None:
+            self.failures.append(f"scipy cannot be imported ({SCIPY_ERROR}), so the independent "
+                                 "window checks cannot run")
+        try:
+            self.logs = read_run(self.rundir)
+            self.build = Build.from_meta(self.logs.meta)
+            streams = split_lanes(self.logs, self.build.num_lanes)
+        except (LogError, ValueError, OSError) as error:
+            self.failures.append(str(error))
+            return self.report(None, None, None)
+
+        timeline = Timeline(self.build, self.logs)
+        timeline.run()
+        self.timeline = timeline
+        self.failures += timeline.failures
+
+        seen = {}
+        for cycle, frame in zip(self.logs.out_cycles, self.logs.out_frames):
+            if cycle in seen:
+                self.failures.append(f"two output frames in cycle {cycle}")
+            seen[cycle] = frame
+        self.frames_seen = len(seen)
+        for cycle in seen:
+            if cycle + 8 > self.logs.end_cycle:
+                self.case(None, f"output frame at cycle {cycle}", "no frame",
+                          f"frame past the end of the run (cycle {self.logs.end_cycle})")
+            elif not any(e.release <= cycle < e.stop for e in timeline.epochs):
+                self.case(None, f"output frame at cycle {cycle}", "no frame",
+                          "frame while the core is in reset")
+
+        independent = IndependentCheck(self.build)
+        self.counters = CounterCheck(self.build)
+        if SCIPY_ERROR is None:
+            for epoch in timeline.epochs:
+                self.check_epoch(epoch, streams, seen, independent)
+        else:
+            independent = None
+
+        readout = ReadoutCheck(self.records)
+        readout.run(timeline.epochs, self.logs.ro_words)
+
+        self.counters.timing_errors(timeline.error_events)
+        for epoch in timeline.epochs:
+            self.counters.readout(epoch.number, readout.drop_cycles.get(epoch.number, []),
+                                  readout.sent_cycles.get(epoch.number, []))
+        self.counters.run(timeline, self.logs.apb)
+        return self.report(timeline, independent, readout)
+
+    # ------------------------------------------------------------------------
+    # Report
+    # ------------------------------------------------------------------------
+    def report(self, timeline, independent, readout):
+        meta = self.logs.meta if hasattr(self, "logs") else {}
+        print(f"run        {self.rundir}  test={meta.get('test', '?')}  seed={meta.get('seed', '?')}")
+        if timeline is not None:
+            build = self.build
+            print(f"build      CORE_ETA={build.core_eta} CORE_PHI={build.core_phi} "
+                  f"JET_WINDOW={build.window} NUM_OBJECTS={build.num_objects} "
+                  f"NUM_LANES={build.num_lanes}")
+            excluded = sum(self.excluded.values())
+            print(f"crossings  {self.crossings} modelled, {self.crossings - excluded} defined, "
+                  f"{excluded} excluded")
+            for reason, count in sorted(self.excluded.items()):
+                print(f"  excluded {count:6d}  {reason}")
+            statuses = ", ".join(f"{name} {count}" for name, count in
+                                 sorted(self.lane_failures.items())) or "none"
+            print(f"lanes      failed lane-crossings by status: {statuses}")
+            print(f"frames     {self.frames_seen} seen, {self.frames_compared} compared, "
+                  f"{self.frames_excluded} of excluded crossings")
+            if self.latency is not None:
+                print(f"latency    {self.latency} cycles from T0 to word 0 on every compared "
+                      f"frame (limit {LATENCY_LIMIT})")
+                measured = meta.get("latency", "none")
+                if measured.isdigit() and int(measured) != self.latency:
+                    self.failures.append(f"testbench measured latency {measured}, model places "
+                                         f"frames at {self.latency}")
+            if not self.logs.end_known:
+                print(f"note       no end_cycle in meta.txt, run taken to end in cycle "
+                      f"{self.logs.end_cycle} and the last crossing not required")
+            print(f"readout    {readout.accepts} accepts, {readout.taken} taken, "
+                  f"{readout.dropped} dropped, {readout.optional_taken} of "
+                  f"{readout.optional} with undecided run state taken, "
+                  f"{readout.events_compared} events, {readout.records_compared} records compared")
+            for reason, count in sorted(readout.records_skipped.items()):
+                print(f"  record not compared {count:6d}  {reason}")
+            if readout.lost_at_reset:
+                print(f"  accepts in flight at a core reset {readout.lost_at_reset}")
+            print(f"apb        {timeline.apb_checked} transfers checked, "
+                  f"{timeline.apb_unchecked} not predicted (spy window or run state unknown), "
+                  f"{len(timeline.apb_mismatches)} mismatches")
+            counters = self.counters
+            print(f"registers  {counters.checked} reads of counters, BCN, ORBIT_COUNT, "
+                  f"EVENT_COUNT and run state checked, {counters.skipped} skipped (run state undecided), "
+                  f"{counters.failures} mismatches")
+            for case in counters.cases:
+                self.case(*case)
+            self.mismatches += max(0, counters.failures - len(counters.cases))
+            print(f"timing     {timeline.strobe_errors} off-phase strobes, "
+                  f"{timeline.orbit_errors} unexpected orbit markers")
+            for note in timeline.notes:
+                print(f"note       {note}")
+            for transfer, text in timeline.apb_mismatches[:MAX_CASES]:
+                self.case(None, f"apb.log line {transfer.line} {'W' if transfer.write else 'R'} "
+                          f"{transfer.addr:05x}", text, f"err {transfer.err} data {transfer.data:08x}")
+            self.mismatches += max(0, len(timeline.apb_mismatches) - MAX_CASES)
+
+            if independent is not None:
+                print(f"scipy      {independent.window_compares} crossings of window sums and "
+                      f"maxima, {independent.crossings} with output objects "
+                      f"({independent.objects_checked} objects), {independent.skipped_saturated} "
+                      f"skipped for saturation, {independent.failures} failures")
+                if independent.worst is not None:
+                    margin, name, crossing, got, want, scalar, limit = independent.worst
+                    print(f"accuracy   {independent.accuracy_crossings} crossings, "
+                          f"{independent.accuracy_skipped} flagged and skipped, worst {name} "
+                          f"seen {got} float64 {want:.3f} ET {scalar:.0f} limit {limit:.3f} "
+                          f"({margin:.1%} of the allowance) at {describe(crossing)}")
+                if (meta.get("accuracy") == "1" or meta.get("test") == "accuracy") and \
+                        independent.accuracy_crossings < ACCURACY_RUN_CROSSINGS:
+                    self.failures.append(f"accuracy run compared {independent.accuracy_crossings} "
+                                         f"crossings, {ACCURACY_RUN_CROSSINGS} needed")
+                for case in independent.cases:
+                    self.case(*case)
+                self.mismatches += max(0, independent.failures - len(independent.cases))
+            for case in readout.cases:
+                self.case(*case)
+            self.mismatches += max(0, readout.failures - len(readout.cases))
+
+        if timeline is not None and self.frames_compared == 0:
+            self.failures.append("no output frame was compared")
+        for text in self.failures:
+            print(f"FAILURE    {text}")
+        if self.cases:
+            print(f"mismatches {self.mismatches}, first {len(self.cases)}:")
+            for crossing, field, expected, seen in self.cases:
+                print(f"  {describe(crossing)}: {field}: expected {expected}, seen {seen}")
+        passed = not self.failures and self.mismatches == 0
+        print("CHECK PASSED" if passed else "CHECK FAILED")
+        return 0 if passed else 1
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: check.py <rundir>")
+        print("CHECK FAILED")
+        return 1
+    try:
+        return Checker(argv[1]).run()
+    except Exception as error:
+        print(f"FAILURE    checker stopped: {type(error).__name__}: {error}")
+        print("CHECK FAILED")
+        raise
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

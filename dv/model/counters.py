@@ -1,0 +1,187 @@
+# ============================================================================
+# counters.py : read-back of counters, BCN and run state
+# ============================================================================
+
+from bisect import bisect_right
+
+from config import CONTROL_ADDR, LANE_BASE, LANE_STRIDE, strobe_mask
+
+STATUS_ADDR        = 0x00008
+BCN_ADDR           = 0x00014
+ORBIT_COUNT_ADDR   = 0x00018
+EVENT_COUNT_ADDR   = 0x0001C
+STROBE_ERRORS_ADDR = 0x00020
+ORBIT_ERRORS_ADDR  = 0x00024
+RO_LOST_ADDR       = 0x00104
+RO_EVENTS_ADDR     = 0x00108
+
+LABELS = {BCN_ADDR: "bcn", ORBIT_COUNT_ADDR: "orbit", EVENT_COUNT_ADDR: "event_count"}
+
+# Lane counter offset for each lane status from 2 (unlocked) to 6 (CRC)
+LANE_COUNTER_OFFSET = {2: 0x14, 3: 0x10, 4: 0x0C, 5: 0x08, 6: 0x04}
+
+COUNT16 = 0xFFFF
+COUNT32 = 0xFFFFFFFF
+
+# A counter or state may change a few cycles after the event that moves it
+SLACK = 4
+
+
+class Series:
+    """Event cycles of one counter, split into sure and possible events."""
+
+    def __init__(self):
+        self.sure = []
+        self.possible = []
+
+    def add(self, cycle, sure):
+        (self.sure if sure else self.possible).append(cycle)
+
+    def finish(self):
+        self.sure.sort()
+        self.possible = sorted(self.possible + self.sure)
+
+    @staticmethod
+    def between(cycles, low, high):
+        if high <= low:
+            return 0
+        return bisect_right(cycles, high) - bisect_right(cycles, low)
+
+
+class CounterCheck:
+
+    def __init__(self, build):
+        self.build = build
+        self.series = {}
+        self.checked = 0
+        self.skipped = 0
+        self.cases = []
+        self.failures = 0
+
+    def series_for(self, epoch, addr):
+        key = (epoch, addr)
+        if key not in self.series:
+            self.series[key] = Series()
+        return self.series[key]
+
+    # ------------------------------------------------------------------------
+    # Events
+    # ------------------------------------------------------------------------
+    def lane_statuses(self, epoch, crossing, outcomes):
+        read_cycle = crossing.cycle + crossing.align_latency
+        sure = crossing.excluded is None
+        for lane, (status, _, decided) in enumerate(outcomes):
+            base = LANE_BASE + LANE_STRIDE * lane
+            if sure and decided:
+                if status in LANE_COUNTER_OFFSET:
+                    self.series_for(epoch, base + LANE_COUNTER_OFFSET[status]).add(read_cycle, True)
+            else:
+                for offset in LANE_COUNTER_OFFSET.values():
+                    self.series_for(epoch, base + offset).add(read_cycle, False)
+
+    def timing_errors(self, error_events):
+        for epoch, kind, cycle, sure in error_events:
+            addr = STROBE_ERRORS_ADDR if kind == "strobe" else ORBIT_ERRORS_ADDR
+            self.series_for(epoch, addr).add(cycle, sure)
+
+    def readout(self, epoch, drops, sent):
+        for cycle in drops:
+            self.series_for(epoch, RO_LOST_ADDR).add(cycle, True)
+        for cycle in sent:
+            self.series_for(epoch, RO_EVENTS_ADDR).add(cycle, True)
+
+    # ------------------------------------------------------------------------
+    # Reads
+    # ------------------------------------------------------------------------
+    def fail(self, transfer, text):
+        self.failures += 1
+        if len(self.cases) < 8:
+            self.cases.append((None, f"apb.log line {transfer.line} R {transfer.addr:05x}",
+                               text, f"{transfer.data:08x}"))
+
+    def run(self, timeline, transfers):
+        for series in self.series.values():
+            series.finish()
+        for epoch in timeline.epochs:
+            mine = [t for t in transfers if epoch.release <= t.setup and t.cycle < epoch.stop]
+            clears = [(t.setup, t.cycle) for t in mine
+                      if t.write and t.addr & ~3 == CONTROL_ADDR and t.err in ("0", "A")
+                      and t.data & strobe_mask(t.strb) & 4]
+            for transfer in mine:
+                if transfer.write or transfer.err != "0":
+                    continue
+                self.read(epoch, timeline, transfer, clears)
+
+    def read(self, epoch, timeline, transfer, clears):
+        addr = transfer.addr & ~3
+        low = transfer.setup
+        high = transfer.cycle
+        if addr == STATUS_ADDR:
+            self.status(epoch, timeline, transfer)
+            return
+        if addr in LABELS:
+            self.labels(epoch, transfer, LABELS[addr])
+            return
+        if (epoch.number, addr) not in self.series and not self.is_counter(addr):
+            return
+
+        series = self.series.get((epoch.number, addr))
+        if series is None:
+            series = Series()
+        limit = COUNT32 if addr in (RO_LOST_ADDR, RO_EVENTS_ADDR) else COUNT16
+
+        before = [end for start, end in clears if end < low]
+        overlapping = any(start <= high and end >= low for start, end in clears)
+        latest_end = max(before, default=epoch.release - 1)
+        latest_start = max((start for start, end in clears if end < low),
+                           default=epoch.release - 1)
+        fewest = 0 if overlapping else Series.between(series.sure, latest_end, low - SLACK)
+        most = Series.between(series.possible, latest_start - SLACK, high + SLACK)
+        fewest = min(fewest, limit)
+        most = min(most, limit)
+        self.checked += 1
+        if not fewest <= transfer.data <= most:
+            self.fail(transfer, f"{fewest}..{most}")
+
+    def is_counter(self, addr):
+        if addr in (STROBE_ERRORS_ADDR, ORBIT_ERRORS_ADDR, RO_LOST_ADDR, RO_EVENTS_ADDR):
+            return True
+        if LANE_BASE <= addr < LANE_BASE + LANE_STRIDE * self.build.num_lanes:
+            return (addr - LANE_BASE) % LANE_STRIDE in LANE_COUNTER_OFFSET.values()
+        return False
+
+    def status(self, epoch, timeline, transfer):
+        low = transfer.setup
+        high = transfer.cycle + SLACK
+        for start, end, _ in timeline.uncertain_accepts:
+            if start <= high and end >= low:
+                self.skipped += 1
+                return
+        states = set()
+        current = None
+        for cycle, state in epoch.state_changes:
+            if cycle <= low:
+                current = state
+            elif cycle <= high:
+                states.add(state)
+        states.add(current)
+        self.checked += 1
+        if transfer.data & 3 not in states:
+            self.fail(transfer, "run state " + "/".join(str(s) for s in sorted(states)))
+
+    def labels(self, epoch, transfer, name):
+        low = transfer.setup
+        high = transfer.cycle + SLACK
+        values = set()
+        previous = 0
+        for crossing in epoch.crossings:
+            if crossing.cycle <= low:
+                previous = getattr(crossing, name)
+            elif crossing.cycle <= high:
+                values.add(getattr(crossing, name))
+            else:
+                break
+        values.add(previous)
+        self.checked += 1
+        if transfer.data not in values:
+            self.fail(transfer, f"{name} " + "/".join(str(v) for v in sorted(values)))

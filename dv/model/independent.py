@@ -1,0 +1,198 @@
+# ============================================================================
+# independent.py : SciPy window checks and the Ex/Ey accuracy target
+# ============================================================================
+
+import numpy as np
+
+from config import HALO
+
+try:
+    from scipy import ndimage
+    SCIPY_ERROR = None
+except ImportError as error:
+    ndimage = None
+    SCIPY_ERROR = str(error)
+
+KEY_SCALE = 1 << 20
+ACCURACY_RUN_CROSSINGS = 10000
+ACCURACY_FRACTION = 0.001
+ACCURACY_LSB = 1.0
+
+
+def decode_objects(slots, count):
+    objects = []
+    for word in slots[:count]:
+        if word >> 27 & 1:
+            objects.append({"et": word & 0xFFFF, "phi": word >> 16 & 0x1F,
+                            "eta": word >> 21 & 0xF, "sat": word >> 25 & 1,
+                            "iso": word >> 26 & 1})
+    return objects
+
+
+def frame_slots(frame):
+    slots = []
+    for lane in range(4):
+        for word in range(1, 8):
+            value = frame[9 * lane + word]
+            slots += [value & 0xFFFFFFFF, value >> 32]
+    return slots
+
+
+def signed16(value):
+    return value - 0x10000 if value & 0x8000 else value
+
+
+class IndependentCheck:
+
+    def __init__(self, build):
+        self.build = build
+        self.crossings = 0
+        self.skipped_saturated = 0
+        self.window_compares = 0
+        self.objects_checked = 0
+        self.cases = []
+        self.failures = 0
+        self.accuracy_crossings = 0
+        self.accuracy_skipped = 0
+        self.worst = None
+        self.accuracy_failures = 0
+
+    def fail(self, crossing, field, expected, seen):
+        self.failures += 1
+        if len(self.cases) < 8:
+            self.cases.append((crossing, field, expected, seen))
+
+    # ------------------------------------------------------------------------
+    # Window sums and maxima
+    # ------------------------------------------------------------------------
+    def windows(self, crossing, result, frame):
+        build = self.build
+        em = result.em.astype(np.int64)
+        had = result.had.astype(np.int64)
+        total = em + had
+        eta = np.arange(build.eta)[:, None]
+        phi = np.arange(build.phi)[None, :]
+        raster = eta * build.phi + phi
+        core = np.zeros((build.eta, build.phi), dtype=bool)
+        core[HALO:HALO + build.core_eta, HALO:HALO + build.core_phi] = True
+        scalars = crossing.physics.scalars
+        floor = np.iinfo(np.int64).min
+
+        # Sums by correlation with zero padding
+        sum3 = ndimage.correlate(total, np.ones((3, 3), dtype=np.int64), mode="constant", cval=0)
+        width = build.window
+        sum_w = ndimage.correlate(total, np.ones((width, width), dtype=np.int64),
+                                  mode="constant", cval=0)
+        self.window_compares += 1
+        if not np.array_equal(sum3, result.seed_sum):
+            self.fail(crossing, "3x3 sum (scipy vs model)", "equal", "differs")
+        if not np.array_equal(sum_w[core], result.jet_sum[core]):
+            self.fail(crossing, f"{width}x{width} sum (scipy vs model)", "equal", "differs")
+
+        # Window maxima on {value, inverted raster index}
+        jet_key = sum3 * KEY_SCALE - raster
+        jet_max = ndimage.maximum_filter(jet_key, size=width, mode="constant", cval=floor)
+        jet_seeds = (core & (jet_key == jet_max) & (sum3 >= scalars["JET_SEED_THRESHOLD"])
+                     & (sum3 > 0))
+        if not np.array_equal(jet_seeds, result.jet_seeds):
+            self.fail(crossing, "jet seeds (scipy vs model)", int(jet_seeds.sum()),
+                      int(result.jet_seeds.sum()))
+        em_key = em * KEY_SCALE - raster
+        em_max = ndimage.maximum_filter(em_key, size=3, mode="constant", cval=floor)
+        eg_seeds = (core & (em_key == em_max) & (em >= scalars["EG_SEED_THRESHOLD"]) & (em > 0))
+        if not np.array_equal(eg_seeds, result.eg_seeds):
+            self.fail(crossing, "e/gamma seeds (scipy vs model)", int(eg_seeds.sum()),
+                      int(result.eg_seeds.sum()))
+
+        # Tile invariants of the model candidates
+        for objects, size, name in ((result.jet_candidates, 4, "jet"),
+                                    (result.eg_candidates, 2, "cluster")):
+            tiles = [(o.eta // size, o.phi // size) for o in objects]
+            if len(tiles) != len(set(tiles)):
+                self.fail(crossing, f"model {name}s per {size}x{size} tile", "at most 1", "2 or more")
+
+        if frame is None:
+            return
+        if result.tower_sat.any():
+            self.skipped_saturated += 1
+            return
+        self.crossings += 1
+
+        # Pile-up densities, recomputed from the rows
+        below = result.valid & (total < scalars["PU_THRESHOLD"])
+        counts = below.sum(axis=1)
+        energies = np.where(below, total, 0).sum(axis=1)
+        recips = np.where(counts > 0, np.rint(65536.0 / np.maximum(counts, 1)), 0).astype(np.int64)
+        rho = (energies * recips) >> 8
+        half = build.half
+        padded = np.concatenate([np.zeros(half, np.int64), rho, np.zeros(half, np.int64)])
+        rho_sum = np.convolve(padded, np.ones(width, dtype=np.int64), mode="valid")
+        pileup = (width * rho_sum + 128) >> 8
+
+        quads = ndimage.correlate(em, np.ones((2, 2), dtype=np.int64), mode="constant", cval=0,
+                                  origin=(-1, -1))
+        slots = frame_slots(frame)
+        count = build.num_objects
+        jets = decode_objects(slots[0:16], count)
+        clusters = decode_objects(slots[16:32], count)
+
+        for kind, objects, size in (("jet", jets, 4), ("cluster", clusters, 2)):
+            tiles = [(o["eta"] // size, o["phi"] // size) for o in objects]
+            if len(tiles) != len(set(tiles)):
+                self.fail(crossing, f"output {kind}s per {size}x{size} tile", "at most 1",
+                          "2 or more")
+
+        for obj in jets:
+            row = obj["eta"] + HALO
+            col = obj["phi"] + HALO
+            self.objects_checked += 1
+            if not jet_seeds[row, col]:
+                self.fail(crossing, f"jet at ({obj['eta']},{obj['phi']})", "scipy seed", "no seed")
+                continue
+            energy = int(sum_w[row, col]) - int(pileup[row])
+            if obj["sat"] or energy <= 0 or energy > 0xFFFF:
+                continue
+            if obj["et"] != energy:
+                self.fail(crossing, f"jet E_T at ({obj['eta']},{obj['phi']})", energy, obj["et"])
+
+        for obj in clusters:
+            row = obj["eta"] + HALO
+            col = obj["phi"] + HALO
+            self.objects_checked += 1
+            if not eg_seeds[row, col]:
+                self.fail(crossing, f"cluster at ({obj['eta']},{obj['phi']})", "scipy seed",
+                          "no seed")
+                continue
+            best = max(int(quads[row - a, col - b]) for a in (0, 1) for b in (0, 1))
+            if not obj["sat"] and obj["et"] != best:
+                self.fail(crossing, f"cluster E_T at ({obj['eta']},{obj['phi']})", best, obj["et"])
+
+    # ------------------------------------------------------------------------
+    # Ex and Ey against float64
+    # ------------------------------------------------------------------------
+    def accuracy(self, crossing, result, frame):
+        build = self.build
+        slots = frame_slots(frame)
+        if slots[34] & 0xC:
+            self.accuracy_skipped += 1
+            return
+        rows = slice(HALO, HALO + build.core_eta)
+        cols = slice(HALO, HALO + build.core_phi)
+        total = (result.em + result.had)[rows, cols].astype(np.float64)
+        columns = total.sum(axis=0)
+        cos = crossing.physics.cos().astype(np.float64) / 2048.0
+        sin = crossing.physics.sin().astype(np.float64) / 2048.0
+        scalar = float(total.sum())
+        reference = (float(np.sum(cos * columns)), float(np.sum(sin * columns)))
+        value = slots[33]
+        seen = (signed16(value & 0xFFFF), signed16(value >> 16 & 0xFFFF))
+        limit = ACCURACY_FRACTION * scalar + ACCURACY_LSB
+        self.accuracy_crossings += 1
+        for name, want, got in (("Ex", reference[0], seen[0]), ("Ey", reference[1], seen[1])):
+            error = abs(got - want)
+            margin = error / limit
+            if self.worst is None or margin > self.worst[0]:
+                self.worst = (margin, name, crossing, got, want, scalar, limit)
+            if error > limit:
+                self.accuracy_failures += 1
+                self.fail(crossing, f"{name} accuracy", f"{want:.3f} +- {limit:.3f}", got)

@@ -1,0 +1,270 @@
+# ============================================================================
+# links.py : lane receivers, frame slots and alignment
+# ============================================================================
+
+import numpy as np
+
+from frames import LINK_MARKER, frame_crc_field, frame_marker, frame_tag, link_crc, nibble
+
+HUNT   = 0
+VERIFY = 1
+LOCKED = 2
+
+STATUS_DISABLED  = 1
+STATUS_UNLOCKED  = 2
+STATUS_ALIGN     = 3
+STATUS_BCN       = 4
+STATUS_MARKER    = 5
+STATUS_CRC       = 6
+STATUS_GOOD      = 7
+STATUS_NAMES = {1: "disabled", 2: "unlocked", 3: "alignment", 4: "crossing-number",
+                5: "marker", 6: "CRC", 7: "good"}
+
+NUM_SLOTS = 4
+MARKER_NIBBLES = (LINK_MARKER >> 8 & 0xF, LINK_MARKER >> 4 & 0xF, LINK_MARKER & 0xF)
+
+# The read at phase 0 + ALIGN_LATENCY sees words up to 4 cycles before it, and a
+# crossing-number drop of lock acts from 2 cycles before it.
+READ_MARGIN = 4
+DROP_DELAY  = 1
+
+# Reset synchronizer delay is not specified. Words in this many cycles after a
+# core reset release may or may not reach the receivers.
+RESET_SETTLE = 16
+
+
+class Lane:
+    __slots__ = ("mode", "good", "history", "frame", "slots", "pointer", "bad_run",
+                 "bcn_run", "serial")
+
+    def __init__(self):
+        self.mode = HUNT
+        self.good = 0
+        self.history = []
+        self.frame = None
+        self.slots = [None] * NUM_SLOTS
+        self.pointer = 0
+        self.bad_run = 0
+        self.bcn_run = 0
+        self.serial = 0
+
+    def clone(self):
+        other = Lane.__new__(Lane)
+        other.mode = self.mode
+        other.good = self.good
+        other.history = list(self.history)
+        other.frame = None if self.frame is None else list(self.frame)
+        other.slots = list(self.slots)
+        other.pointer = self.pointer
+        other.bad_run = self.bad_run
+        other.bcn_run = self.bcn_run
+        other.serial = self.serial
+        return other
+
+    def signature(self):
+        """State with slot positions and ages taken relative to the write pointer."""
+        order = self.slots[self.pointer:] + self.slots[:self.pointer]
+        slots = tuple(None if s is None else s[:4] for s in order)
+        frame = None if self.frame is None else tuple(self.frame)
+        return (self.mode, self.good, tuple(self.history), frame, slots, self.bad_run,
+                self.bcn_run)
+
+    # Framing
+    def drop_lock(self):
+        self.mode = HUNT
+        self.good = 0
+        self.bcn_run = 0
+        self.frame = None
+        self.slots = [None] * NUM_SLOTS
+
+    def store(self, words, marker_ok, crc_ok):
+        self.slots[self.pointer] = (frame_tag(words), tuple(words), marker_ok, crc_ok,
+                                    self.serial)
+        self.pointer = (self.pointer + 1) % NUM_SLOTS
+        self.serial += 1
+
+        # The next slot receives the frame in progress, so only three stay readable
+        self.slots[self.pointer] = None
+
+    def push(self, word, settings):
+        self.history.append(word)
+        if len(self.history) > 3:
+            self.history.pop(0)
+        if self.frame is None:
+            if tuple(nibble(w) for w in self.history) == MARKER_NIBBLES:
+                self.frame = list(self.history)
+            return
+        self.frame.append(word)
+        if len(self.frame) == 9:
+            self.complete(settings)
+
+    def complete(self, settings):
+        words = self.frame
+        marker_ok = frame_marker(words) == LINK_MARKER
+        crc_ok = link_crc(words) == frame_crc_field(words)
+        good = marker_ok and crc_ok
+        lock_good, lock_bad = settings
+
+        if self.mode == HUNT:
+            if crc_ok:
+                self.good = 1
+                self.frame = []
+                if lock_good <= 1:
+                    self.enter_lock(words)
+                else:
+                    self.mode = VERIFY
+            else:
+                self.frame = None
+                self.history = []
+            return
+
+        if self.mode == VERIFY:
+            if good:
+                self.good += 1
+                self.frame = []
+                if self.good >= lock_good:
+                    self.enter_lock(words)
+            else:
+                self.drop_lock()
+            return
+
+        self.frame = []
+        self.store(words, marker_ok, crc_ok)
+        self.bad_run = 0 if good else self.bad_run + 1
+        if self.bad_run >= lock_bad:
+            self.drop_lock()
+
+    def enter_lock(self, words):
+        self.mode = LOCKED
+        self.bad_run = 0
+        self.bcn_run = 0
+        self.store(words, True, True)
+
+    # Alignment read
+    def read(self, expected, enabled, bcn_limit):
+        """Return (status, words, drop) where drop asks for a lock drop after the read."""
+        locked = self.mode == LOCKED
+        in_progress = (locked and self.frame is not None and len(self.frame) >= 5
+                       and frame_tag(self.frame) == expected)
+        match = None
+        for index, slot in enumerate(self.slots):
+            if slot is not None and slot[0] == expected:
+                if match is None or slot[4] < self.slots[match][4]:
+                    match = index
+        delivered = None
+        if match is not None and (not enabled or locked):
+            delivered = self.slots[match]
+            self.slots[match] = None
+
+        if not enabled:
+            status = STATUS_DISABLED
+        elif not locked:
+            status = STATUS_UNLOCKED
+        elif delivered is None:
+            status = STATUS_ALIGN if in_progress else STATUS_BCN
+        elif not delivered[2]:
+            status = STATUS_MARKER
+        elif not delivered[3]:
+            status = STATUS_CRC
+        else:
+            status = STATUS_GOOD
+
+        drop = False
+        if not locked:
+            self.bcn_run = 0
+        elif status == STATUS_BCN:
+            self.bcn_run += 1
+            drop = self.bcn_run >= bcn_limit
+        else:
+            self.bcn_run = 0
+        return status, (delivered[1] if status == STATUS_GOOD else None), drop
+
+
+# ----------------------------------------------------------------------------
+# Word streams per lane
+# ----------------------------------------------------------------------------
+def split_lanes(logs, num_lanes):
+    cycles = logs.link_cycles
+    lanes = logs.link_lanes
+    if len(lanes) and (lanes.min() < 0 or lanes.max() >= num_lanes):
+        raise ValueError(f"links.log names lane {int(lanes.max())}, build has {num_lanes}")
+    order = np.lexsort((cycles, lanes))
+    sorted_lanes = lanes[order]
+    sorted_cycles = cycles[order]
+    if len(order) > 1:
+        same = (sorted_lanes[1:] == sorted_lanes[:-1]) & (sorted_cycles[1:] == sorted_cycles[:-1])
+        if same.any():
+            index = int(np.nonzero(same)[0][0])
+            raise ValueError(f"links.log: lane {int(sorted_lanes[index])} has two words in "
+                             f"cycle {int(sorted_cycles[index])}")
+    streams = []
+    bounds = np.searchsorted(sorted_lanes, np.arange(num_lanes + 1))
+    words = logs.link_words
+    for lane in range(num_lanes):
+        picks = order[bounds[lane]:bounds[lane + 1]]
+        streams.append((sorted_cycles[bounds[lane]:bounds[lane + 1]].tolist(),
+                        [words[i] for i in picks]))
+    return streams
+
+
+def run_lane(stream, reads, settings, start, stop):
+    """Run one lane over its words and alignment reads.
+
+    reads: list of (read cycle, expected tag, enabled, bcn_limit), where the read
+    cycle is phase 0 plus ALIGN_LATENCY. settings: list of (cycle, (lock_good,
+    lock_bad)) in force from that cycle. Yields (status, words, lane).
+    """
+    cycles, words = stream
+    lane = Lane()
+    position = int(np.searchsorted(cycles, start))
+    count = len(cycles)
+    change = 0
+    current = settings[0][1]
+
+    def push_until(last):
+        nonlocal position, change, current
+        while position < count and cycles[position] <= last and cycles[position] < stop:
+            while change < len(settings) and settings[change][0] <= cycles[position]:
+                current = settings[change][1]
+                change += 1
+            lane.push(words[position], current)
+            position += 1
+
+    for read_cycle, expected, enabled, bcn_limit in reads:
+        horizon = read_cycle - READ_MARGIN
+        push_until(horizon)
+        status, frame, drop = lane.read(expected, enabled, bcn_limit)
+
+        # A crossing-number drop lets one more word be framed in LOCKED
+        if drop:
+            push_until(horizon + DROP_DELAY)
+            lane.drop_lock()
+        yield status, frame, lane
+
+
+def align_epoch(streams, reads_by_lane, settings, release, stop):
+    """Alignment results per lane, with both possible reset-release points tried.
+
+    The two runs are compared until their receiver states agree, which they
+    keep doing from then on because they see the same words.
+    """
+    results = []
+    for lane, stream in enumerate(streams):
+        reads = reads_by_lane[lane]
+        cycles = stream[0]
+        unsure = (np.searchsorted(cycles, release + RESET_SETTLE)
+                  > np.searchsorted(cycles, release))
+        early = run_lane(stream, reads, settings, release, stop)
+        late = run_lane(stream, reads, settings, release + RESET_SETTLE, stop) if unsure else None
+        merged = []
+        for first in early:
+            if late is not None:
+                second = next(late)
+                same = first[:2] == second[:2]
+                merged.append((first[0], first[1], same))
+                if same and first[2].signature() == second[2].signature():
+                    late = None
+            else:
+                merged.append((first[0], first[1], True))
+        results.append(merged)
+    return results

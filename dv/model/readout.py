@@ -1,0 +1,176 @@
+# ============================================================================
+# readout.py : derandomizer and event stream comparison
+# ============================================================================
+
+from config import DERAND_SLOTS, RECORD_WORDS, SEQ_MOD
+from frames import record_field
+
+HEADER_WORDS = 2
+DROP_COUNT_MAX = 4095
+EVENT_MOD      = 1 << 32
+
+# A slot freed by a last word in cycle x serves an accept of phase-0 cycle c when x <= c + 2
+FREE_LEAD = 2
+
+
+def split_events(ro_words):
+    events = []
+    current = []
+    for cycle, data, last in ro_words:
+        current.append((cycle, data))
+        if last:
+            events.append(current)
+            current = []
+    return events, current
+
+
+class ReadoutCheck:
+
+    def __init__(self, records):
+        self.records = records
+        self.cases = []
+        self.failures = 0
+        self.accepts = 0
+        self.taken = 0
+        self.dropped = 0
+        self.events_compared = 0
+        self.records_compared = 0
+        self.records_skipped = {}
+        self.lost_at_reset = 0
+        self.optional = 0
+        self.optional_taken = 0
+        self.drop_cycles = {}
+        self.sent_cycles = {}
+
+    def fail(self, crossing, field, expected, seen):
+        self.failures += 1
+        if len(self.cases) < 8:
+            self.cases.append((crossing, field, expected, seen))
+
+    def skip(self, reason):
+        self.records_skipped[reason] = self.records_skipped.get(reason, 0) + 1
+
+    def run(self, epochs, ro_words):
+        events, partial = split_events(ro_words)
+        if partial:
+            self.fail(None, "readout", "TLAST", f"{len(partial)} words after the last event")
+        unplaced = list(events)
+        for epoch in epochs:
+            mine = [e for e in events if epoch.release <= e[0][0] < epoch.stop]
+            for event in mine:
+                unplaced.remove(event)
+            self.run_epoch(epoch, mine)
+        for event in unplaced:
+            self.fail(None, f"event at cycle {event[0][0]}", "no event", "event outside a reset epoch")
+
+    # ------------------------------------------------------------------------
+    # One core reset epoch
+    # ------------------------------------------------------------------------
+    def run_epoch(self, epoch, events):
+        self.sent_cycles[epoch.number] = [event[-1][0] for event in events]
+        freed = []
+        pointer = 0
+        drops = 0
+        number = 0
+
+        for crossing in epoch.crossings:
+            if crossing.ecr:
+                number = 0
+            if not crossing.l1a or not (crossing.accept or crossing.optional):
+                continue
+
+            # An accept while the run state is undecided counts only if the next event is it
+            if crossing.optional:
+                self.optional += 1
+                if not (pointer < len(events) and events[pointer][0][1] & 0xFFFFFFFF == number):
+                    continue
+                self.optional_taken += 1
+            crossing.event = number
+            number = (number + 1) % EVENT_MOD
+            self.accepts += 1
+
+            busy = sum(1 for f in freed if f is None or f > crossing.cycle + FREE_LEAD)
+            if busy >= DERAND_SLOTS:
+                self.dropped += 1
+                drops += 1
+                self.drop_cycles.setdefault(epoch.number, []).append(crossing.cycle)
+                continue
+
+            self.taken += 1
+            if pointer >= len(events):
+                freed.append(None)
+                if epoch.stop_is_reset:
+                    self.lost_at_reset += 1
+                else:
+                    self.fail(crossing, "event", f"event {crossing.event}", "none (accept lost)")
+                continue
+            event = events[pointer]
+            pointer += 1
+            freed.append(event[-1][0])
+
+            # Accepts dropped since the previous taken accept
+            seen_drops = event[0][1] >> 52 & 0xFFF
+            if seen_drops != min(drops, DROP_COUNT_MAX):
+                self.fail(crossing, "header dropped count", min(drops, DROP_COUNT_MAX), seen_drops)
+            drops = 0
+            self.compare(epoch, crossing, event)
+
+        for event in events[pointer:]:
+            self.fail(None, f"event at cycle {event[0][0]}", "no event",
+                      f"event {event[0][1] & 0xFFFFFFFF} with no accept")
+
+        # EVENT_COUNT after each crossing
+        count = 0
+        for crossing in epoch.crossings:
+            if crossing.ecr:
+                count = 0
+            if crossing.event >= 0:
+                count = (crossing.event + 1) % EVENT_MOD
+            crossing.event_count = count
+
+    def compare(self, epoch, crossing, event):
+        physics = crossing.physics
+        latency = physics.scalars["L1_LATENCY"]
+        pre, post = physics.window()
+        words = [data for _, data in event]
+        self.events_compared += 1
+        length = HEADER_WORDS + RECORD_WORDS * (pre + post + 1)
+        if len(words) != length:
+            self.fail(crossing, "event length", length, len(words))
+            return
+
+        target = crossing.index - latency
+        header = words[0]
+        if header & 0xFFFFFFFF != crossing.event:
+            self.fail(crossing, "event number", crossing.event, header & 0xFFFFFFFF)
+        if header >> 44 & 0xF or words[1] >> 41:
+            self.fail(crossing, "header reserved bits", 0, "set")
+        if (header >> 48 & 3, header >> 50 & 3) != (pre, post):
+            self.fail(crossing, "PRE/POST", (pre, post), (header >> 48 & 3, header >> 50 & 3))
+        if words[1] >> 32 & 0x1FF != target % SEQ_MOD:
+            self.fail(crossing, "sequence number t", target % SEQ_MOD, words[1] >> 32 & 0x1FF)
+        if target >= 0:
+            triggered = epoch.crossings[target]
+            if header >> 32 & 0xFFF != triggered.data_bcn:
+                self.fail(crossing, "data BCN of t", triggered.data_bcn, header >> 32 & 0xFFF)
+            if words[1] & 0xFFFFFFFF != triggered.data_orbit:
+                self.fail(crossing, "data orbit of t", triggered.data_orbit, words[1] & 0xFFFFFFFF)
+
+        for offset in range(-pre, post + 1):
+            index = target + offset
+            base = HEADER_WORDS + RECORD_WORDS * (offset + pre)
+            if index < 0:
+                self.skip("window before the first crossing after reset")
+                continue
+            source = epoch.crossings[index]
+            expected = self.records.get((epoch.number, index))
+            if expected is None:
+                self.skip(f"crossing excluded ({source.excluded})")
+                continue
+            self.records_compared += 1
+            for word in range(RECORD_WORDS):
+                if words[base + word] != expected[word]:
+                    self.fail(source, f"record of accept {crossing.event} word {word} "
+                              f"({record_field(word)})", f"{expected[word]:016x}",
+                              f"{words[base + word]:016x}")
+                    break

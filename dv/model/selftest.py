@@ -1,0 +1,439 @@
+#!/usr/bin/env python3
+# ============================================================================
+# selftest.py : hand-worked cases for the reference model
+# ============================================================================
+
+import os
+import shutil
+import subprocess
+import sys
+import tempfile
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+from config import ET_SAT, HALO, Build, PhysicsSet
+from counters import CounterCheck
+from independent import IndependentCheck
+from frames import (crc16_bits, frame_crc_field, link_crc, link_crc_payload,
+                    make_link_frame, object_word, output_frame, record_words)
+from links import STATUS_CRC, STATUS_GOOD, STATUS_UNLOCKED, Lane
+from logs import Transfer
+from timing import Epoch
+from trigger import (Result, Sums, TriggerObject, box_sum, calibrate_layer, energy_sums,
+                     find_clusters, find_jets, leading, local_maximum, pileup_density,
+                     process_crossing, recip)
+
+failures = []
+
+
+def expect(name, got, want):
+    if got != want:
+        failures.append(f"{name}: expected {want}, got {got}")
+    else:
+        print(f"ok    {name}")
+
+
+def small_build():
+    return Build(4, 8, 7, 8)
+
+
+def empty(build):
+    return np.zeros((build.eta, build.phi), dtype=np.int64)
+
+
+# ----------------------------------------------------------------------------
+# CRC-16/CCITT
+# ----------------------------------------------------------------------------
+def test_crc():
+    check = int.from_bytes(b"123456789", "big")
+    expect("CRC-16/CCITT check value of '123456789'", crc16_bits(check, 72), 0x29B1)
+
+    rng = np.random.default_rng(7)
+    slots = [(int(rng.integers(1024)), int(rng.integers(1024))) for _ in range(27)]
+    words = make_link_frame(slots, 0x5A)
+    expect("link CRC table path equals bit-serial path",
+           link_crc(words), crc16_bits(link_crc_payload(words), 560))
+    expect("link frame carries its own CRC", frame_crc_field(words), link_crc(words))
+
+    zero = make_link_frame([(0, 0)] * 27, 0)
+    expect("all-zero frame, tag 0: overhead nibbles",
+           [w >> 60 for w in zero[:5]], [0xA, 0x5, 0xC, 0x0, 0x0])
+    expect("all-zero frame, tag 0: CRC equals CRC of marker bits alone",
+           frame_crc_field(zero), crc16_bits(0xA << 556 | 0x5 << 492 | 0xC << 428, 560))
+
+
+# ----------------------------------------------------------------------------
+# Calibration
+# ----------------------------------------------------------------------------
+def test_calibration():
+    def one(raw, pedestal, gain, noise, mask=0):
+        cal = np.array([pedestal | gain << 10 | noise << 18 | mask << 28])
+        energy, _ = calibrate_layer(np.array([raw]), cal)
+        return int(energy[0])
+
+    expect("(90 * 96 + 32) >> 6 = 135", one(100, 10, 96, 0), 135)
+    expect("135 below a noise threshold of 136 gives 0", one(100, 10, 96, 136), 0)
+    expect("raw below pedestal gives 0", one(5, 10, 64, 0), 0)
+    expect("raw 1023 passes as saturated", one(1023, 500, 1, 900), ET_SAT)
+    expect("gain overflow clamps to 1023", one(1000, 0, 255, 0), ET_SAT)
+    expect("masked saturated layer gives 0", one(1023, 0, 64, 0, mask=1), 0)
+
+
+# ----------------------------------------------------------------------------
+# Finders
+# ----------------------------------------------------------------------------
+def test_plateau():
+    build = small_build()
+    physics = PhysicsSet(build)
+    em = empty(build)
+    em[6, 6] = 40
+    em[6, 7] = 40
+    em[7, 6] = 40
+    em[7, 7] = 40
+    had = empty(build)
+    seeds, kept, clusters = find_clusters(build, physics, em, had, em + had)
+    expect("2x2 plateau gives one e/gamma seed", int(seeds.sum()), 1)
+    expect("plateau seed is the smallest raster index", (clusters[0].eta, clusters[0].phi),
+           (6 - HALO, 6 - HALO))
+    expect("plateau cluster energy", clusters[0].et, 160)
+
+    rho = np.zeros(build.eta, dtype=np.int64)
+    tower_sat = np.zeros_like(em, dtype=bool)
+    _, _, jet_seeds, jets = find_jets(build, physics, em + had, tower_sat, rho)
+    expect("2x2 plateau gives one jet seed", int(jet_seeds.sum()), 1)
+    expect("jet sum of the plateau", jets[0].et, 160)
+
+    flat = np.full((5, 5), 3, dtype=np.int64)
+    maxima = local_maximum(flat, 1)
+    expect("flat 5x5 field: only raster index 0 is a 3x3 maximum",
+           [tuple(p) for p in np.argwhere(maxima)], [(0, 0)])
+
+
+def test_halo_maximum():
+    build = small_build()
+    physics = PhysicsSet(build)
+    em = empty(build)
+    em[HALO - 1, 8] = 200
+    em[HALO, 8] = 100
+    seeds, _, clusters = find_clusters(build, physics, em, empty(build), em)
+    expect("maximum in the halo yields no core cluster", len(clusters), 0)
+
+
+def test_windows():
+    values = np.arange(1, 26, dtype=np.int64).reshape(5, 5)
+    expect("3x3 sum at the centre", int(box_sum(values, 1, 1, 1, 1)[2, 2]), 117)
+    expect("3x3 sum at a corner uses zeros outside", int(box_sum(values, 1, 1, 1, 1)[0, 0]),
+           1 + 2 + 6 + 7)
+
+
+# ----------------------------------------------------------------------------
+# Pile-up
+# ----------------------------------------------------------------------------
+def test_pileup():
+    expect("RECIP[0]", recip(0), 0)
+    expect("RECIP[1]", recip(1), 65536)
+    expect("RECIP[3]", recip(3), 21845)
+    expect("RECIP[40]", recip(40), 1638)
+
+    build = small_build()
+    physics = PhysicsSet(build)
+    total = np.full((build.eta, build.phi), 50, dtype=np.int64)
+    total[5, 3] = 5
+    valid = np.ones_like(total, dtype=bool)
+    rho = pileup_density(build, physics, total, valid)
+    expect("row with one tower below threshold: rho = 5 * 65536 >> 8", int(rho[5]), 1280)
+    expect("row with no tower below threshold: rho = 0", int(rho[4]), 0)
+
+    total = np.zeros((build.eta, build.phi), dtype=np.int64)
+    total[:, :] = 1
+    rho = pileup_density(build, physics, total, valid)
+    expect("one unit per tower gives rho 256", int(rho[0]), 256)
+    total[8, 8] = 30
+    tower_sat = np.zeros_like(total, dtype=bool)
+    _, jet_sum, _, jets = find_jets(build, physics, total, tower_sat, rho)
+    # W = 7: PU = (7 * 7 * 256 + 128) >> 8 = 49, J = 48 + 30 = 78
+    expect("jet E_T after pile-up subtraction", jets[0].et, 78 - 49)
+
+
+# ----------------------------------------------------------------------------
+# Sorting and sums
+# ----------------------------------------------------------------------------
+def test_sorting_and_sums():
+    objects = [TriggerObject(et=50, eta=0, phi=0, sat=0, iso=0, tile=5),
+               TriggerObject(et=50, eta=0, phi=0, sat=0, iso=0, tile=2),
+               TriggerObject(et=0xFFFF, eta=0, phi=0, sat=1, iso=0, tile=7)]
+    expect("sort by E_T, then smaller tile", [o.tile for o in leading(objects, 2)], [7, 2])
+
+    build = small_build()
+    physics = PhysicsSet(build)
+    physics.trig[0, 0] = 2047
+    physics.trig[1, 0] = 0x800
+    physics.trig[0, 1] = 0xFFF
+    total = empty(build)
+    total[HALO, HALO] = 100
+    total[HALO, HALO + 1] = 1
+    tower_sat = np.zeros_like(total, dtype=bool)
+    sums = energy_sums(build, physics, total, tower_sat, [])
+    # (2047 * 100 - 2048 * 1) >> 11 = 202652 >> 11 = 98
+    expect("Ex fixed point", sums.ex, 98)
+    # (-1 * 100) >> 11 = -1, arithmetic shift
+    expect("Ey arithmetic shift", sums.ey, -1)
+    expect("ET", sums.et, 101)
+
+    total[HALO:HALO + 4, HALO:HALO + 8] = 2046
+    sums = energy_sums(build, physics, total, tower_sat, [])
+    expect("ET below 0xFFFF is not clamped", (sums.et, sums.et_flag), (65472, 0))
+    total[HALO + 1, HALO] = 2046 + 100
+    sums = energy_sums(build, physics, total, tower_sat, [])
+    expect("ET above 0xFFFF clamps and flags", (sums.et, sums.et_flag), (0xFFFF, 1))
+
+
+# ----------------------------------------------------------------------------
+# Frame and record layout
+# ----------------------------------------------------------------------------
+def test_layout():
+    jet = TriggerObject(et=0x1234, eta=3, phi=5, sat=1, iso=0, tile=0)
+    expect("object word", object_word(jet), 0x1234 | 5 << 16 | 3 << 21 | 1 << 25 | 1 << 27)
+
+    result = Result(jets=[jet], clusters=[],
+                    sums=Sums(et=0x0102, ht=0x0304, ex=-2, ey=5, ex_flag=1))
+    words = output_frame(result, 0x123, 7, 1 << 33)
+    header = 0x5CA << 52 | 0x123 << 38 | 7 << 6 | 1 << 5 | 1 << 4
+    expect("word 0 of lane 2", words[18], header | 2 << 50)
+    expect("jet 0 in lane 0 word 1 low half", words[1] & 0xFFFFFFFF, object_word(jet))
+    expect("slot 32 (ET, HT) in lane 2 word 3 low half", words[21] & 0xFFFFFFFF, 0x03040102)
+    expect("slot 33 (Ex, Ey) in lane 2 word 3 high half", words[21] >> 32, 0x0005FFFE)
+    expect("slot 34 (flags) in lane 2 word 4 low half", words[22] & 0xFFFFFFFF, 0x4)
+    expect("slot 36 (lanes 32 to 35) in lane 2 word 5 low half", words[23] & 0xFFFFFFFF, 0x2)
+
+    record = record_words(result, 0x123, 7, 300, 1 << 33)
+    expect("record word 0", record[0], 0x123 | 7 << 12 | 300 << 44)
+    expect("record word 2", record[2], 0x0102 | 0x0304 << 16 | 0xFFFE << 32 | 0x0005 << 48)
+    expect("record word 19", record[19], 1 << 2 | 1 << 4)
+
+
+# ----------------------------------------------------------------------------
+# Lane receiver
+# ----------------------------------------------------------------------------
+def test_lane():
+    settings = (3, 3)
+    lane = Lane()
+    frames = [make_link_frame([(1, 2)] * 27, tag) for tag in range(6)]
+    frames[4] = make_link_frame([(1, 2)] * 27, 4, crc_flip=1)
+    statuses = []
+    for tag, frame in enumerate(frames):
+        for word in frame:
+            lane.push(word, settings)
+        statuses.append(lane.read(tag, True, 3)[0])
+    expect("lock after three good frames, CRC error reported",
+           statuses, [STATUS_UNLOCKED, STATUS_UNLOCKED, STATUS_GOOD, STATUS_GOOD, STATUS_CRC,
+                      STATUS_GOOD])
+
+
+# ----------------------------------------------------------------------------
+# Independent checks must catch a wrong model value
+# ----------------------------------------------------------------------------
+def test_independent():
+    class Crossing:
+        data_bcn = 0
+        data_orbit = 0
+        cycle = 0
+
+    build = small_build()
+    physics = PhysicsSet(build)
+    physics.trig[:, 0] = 1000
+    Crossing.physics = physics
+    rng = np.random.default_rng(3)
+    frame = [(int(rng.integers(200)), int(rng.integers(50))) for _ in range(27)]
+    lanes = [make_link_frame(frame, 0) for _ in range(build.num_lanes)]
+    result = process_crossing(build, physics, lanes, 0)
+    words = output_frame(result, 0, 0, 0)
+
+    check = IndependentCheck(build)
+    check.windows(Crossing, result, words)
+    check.accuracy(Crossing, result, words)
+    expect("independent checks pass on the model's own crossing", check.failures, 0)
+
+    result.seed_sum[6, 6] += 1
+    check.windows(Crossing, result, words)
+    expect("a wrong 3x3 sum is caught", check.failures, 1)
+
+    # One LSB past the allowance of 0.1% of the scalar sum plus one LSB
+    offset = int(0.001 * result.sums.et_full) + 3
+    ex = words[21] >> 32 & 0xFFFF
+    words[21] = (words[21] & 0xFFFF0000FFFFFFFF) | (((ex + offset) & 0xFFFF) << 32)
+    check.accuracy(Crossing, result, words)
+    expect("Ex just outside the allowance is caught", check.failures, 2)
+
+
+# ----------------------------------------------------------------------------
+# Counter read-back
+# ----------------------------------------------------------------------------
+def test_counters():
+    class Run:
+        epochs = [Epoch(0, 0, 100000, False)]
+        uncertain_accepts = []
+
+    check = CounterCheck(small_build())
+    series = check.series_for(0, 0x00804)
+    for cycle in (100, 200, 300, 610):
+        series.add(cycle, True)
+
+    def access(line, cycle, setup, addr, data, write=False):
+        return Transfer(cycle=cycle, write=write, addr=addr, data=data, strb=0xF, err="0",
+                        setup=setup, line=line)
+
+    transfers = [access(1, 400, 350, 0x00804, 3),
+                 access(2, 520, 500, 0x00004, 4, write=True),
+                 access(3, 600, 560, 0x00804, 0),
+                 access(4, 800, 750, 0x00804, 2),
+                 access(5, 800, 750, 0x00808, 0)]
+    check.run(Run, transfers)
+    expect("lane CRC counter reads: 3, cleared 0, then 2 flagged against 1",
+           (check.checked, check.failures, check.cases[0][0:3] if check.cases else None),
+           (4, 1, (None, "apb.log line 4 R 00804", "1..1")))
+
+
+# ----------------------------------------------------------------------------
+# Checker against its own loopback logs, then with faults in them
+# ----------------------------------------------------------------------------
+def run_check(rundir, extra_env=None):
+    env = dict(os.environ)
+    if extra_env:
+        env.update(extra_env)
+    result = subprocess.run([sys.executable, os.path.join(HERE, "check.py"), rundir],
+                            capture_output=True, text=True, env=env, check=False)
+    lines = result.stdout.strip().splitlines()
+    return result.returncode, (lines[-1] if lines else "")
+
+
+def edit(path, change):
+    with open(path, encoding="ascii") as handle:
+        lines = handle.read().splitlines()
+    lines = change(lines)
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("".join(line + "\n" for line in lines))
+
+
+def flip_out_bit(lines):
+    tokens = lines[len(lines) // 2].split()
+    tokens[12] = f"{int(tokens[12], 16) ^ 1 << 7:016x}"
+    lines[len(lines) // 2] = " ".join(tokens)
+    return lines
+
+
+def drop_out_frame(lines):
+    return lines[:len(lines) // 2] + lines[len(lines) // 2 + 1:]
+
+
+def shift_out_frame(lines):
+    tokens = lines[-3].split()
+    tokens[0] = str(int(tokens[0]) + 1)
+    lines[-3] = " ".join(tokens)
+    return lines
+
+
+def garble(lines):
+    return lines + ["this is not a frame"]
+
+
+def flip_record(lines):
+    tokens = lines[40].split()
+    tokens[1] = f"{int(tokens[1], 16) ^ 1 << 20:016x}"
+    lines[40] = " ".join(tokens)
+    return lines
+
+
+def drop_event(lines):
+    ends = [i for i, line in enumerate(lines) if line.endswith(" 1")]
+    return lines[:ends[0] + 1] + lines[ends[1] + 1:]
+
+
+def event_bounds(lines):
+    starts = [0] + [i + 1 for i, line in enumerate(lines) if line.endswith(" 1")][:-1]
+    ends = [i for i, line in enumerate(lines) if line.endswith(" 1")]
+    return list(zip(starts, ends))
+
+
+def swap_events(lines):
+    bounds = event_bounds(lines)
+    (a0, a1), (b0, b1) = bounds[1], bounds[2]
+    first = [line.split() for line in lines[a0:a1 + 1]]
+    second = [line.split() for line in lines[b0:b1 + 1]]
+    cycles = [t[0] for t in first + second]
+    merged = second + first
+    return (lines[:a0] + [" ".join([c] + t[1:]) for c, t in zip(cycles, merged)]
+            + lines[b1 + 1:])
+
+
+def bump_drop_count(lines):
+    start = event_bounds(lines)[-1][0]
+    tokens = lines[start].split()
+    tokens[1] = f"{int(tokens[1], 16) + (1 << 52):016x}"
+    lines[start] = " ".join(tokens)
+    return lines
+
+
+def test_checker():
+    work = tempfile.mkdtemp(prefix="dbk_model_")
+    try:
+        base = os.path.join(work, "base")
+        subprocess.run([sys.executable, os.path.join(HERE, "genlogs.py"), base, "--crossings",
+                        "1100", "--accept-rate", "0.12", "--stall", "2000", "--plateau",
+                        "--saturate", "--crc-error", "--lane-loss"], check=True)
+        code, last = run_check(base)
+        expect("loopback logs pass", (code, last), (0, "CHECK PASSED"))
+
+        faults = [("out.log", flip_out_bit, "flipped output bit"),
+                  ("out.log", drop_out_frame, "missing output frame"),
+                  ("out.log", shift_out_frame, "output frame one cycle late"),
+                  ("out.log", garble, "unparsed out.log line"),
+                  ("ro.log", flip_record, "flipped record bit"),
+                  ("ro.log", drop_event, "lost event"),
+                  ("ro.log", swap_events, "two events swapped"),
+                  ("ro.log", bump_drop_count, "wrong dropped count")]
+        for name, change, text in faults:
+            rundir = os.path.join(work, text.replace(" ", "_"))
+            shutil.copytree(base, rundir)
+            edit(os.path.join(rundir, name), change)
+            code, last = run_check(rundir)
+            expect(f"{text} fails the check", (code, last), (1, "CHECK FAILED"))
+
+        blocker = os.path.join(work, "noscipy", "scipy")
+        os.makedirs(blocker)
+        with open(os.path.join(blocker, "__init__.py"), "w", encoding="ascii") as handle:
+            handle.write("raise ImportError('blocked for the self-test')\n")
+        code, last = run_check(base, {"PYTHONPATH": os.path.dirname(blocker)})
+        expect("missing scipy fails the check", (code, last), (1, "CHECK FAILED"))
+
+        os.remove(os.path.join(base, "reset.log"))
+        code, last = run_check(base)
+        expect("missing reset.log fails the check", (code, last), (1, "CHECK FAILED"))
+    finally:
+        shutil.rmtree(work)
+
+
+def main():
+    test_crc()
+    test_calibration()
+    test_plateau()
+    test_halo_maximum()
+    test_windows()
+    test_pileup()
+    test_sorting_and_sums()
+    test_layout()
+    test_lane()
+    test_independent()
+    test_counters()
+    test_checker()
+    for text in failures:
+        print(f"FAIL  {text}")
+    print(f"{len(failures)} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,418 @@
+# ============================================================================
+# timing.py : crossings, counters, run states and registers
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+from config import (CONTROL_ADDR, CROSSING_CYCLES, ORBIT_LENGTH_ADDR, PLAYBACK_ADDR,
+                    RUN_IDLE, RUN_NAMES, RUN_RUNNING, RUN_STARTING, RUN_STOPPING, SEQ_MOD,
+                    STROBE_CONFIRM_ADDR, RegisterFile, decode, strobe_mask)
+from links import RESET_SETTLE
+
+# Phase-0 cycle to the last output word: ALIGN_LATENCY 34, eight words, the
+# latency limit of 45 and the nine output words, rounded up.
+INFLIGHT_CYCLES = 100
+
+ORBIT_MOD = 1 << 32
+
+# ----------------------------------------------------------------------------
+# Exclusion rules, printed with their counts
+# ----------------------------------------------------------------------------
+RULE_COPY = ("in flight at a physics copy that changed the active set (phase 0 from "
+             "100 cycles before to 9 after the copy, Dubreka-CJT Interface, section 11.2)")
+RULE_WRITE_MET = ("physics write met an orbit boundary, so the copy it joined is undecided "
+                  "(from 100 cycles before that boundary to 9 after the next copy)")
+RULE_ABANDONED = ("physics set undecided after an abandoned write (Dubreka-CJT Interface, "
+                  "section 2.2), until the register is written again")
+RULE_ORBIT_LENGTH = "ORBIT_LENGTH write met an orbit boundary (until the next boundary)"
+RULE_PHASE = ("in flight at a confirmed crossing phase change (phase 0 from 100 cycles "
+              "before to 9 after the new phase)")
+RULE_RESET = "in flight at a core reset (phase 0 within 100 cycles before the assertion)"
+
+
+@dataclass
+class Crossing:
+    epoch: int
+    index: int
+    cycle: int
+    seq: int
+    bcn: int
+    orbit: int
+    data_bcn: int
+    data_orbit: int
+    boundary: bool
+    state: int
+    l1a: int
+    ecr: int
+    physics: object
+    align_latency: int
+    t0: int
+    accept: bool = False
+    optional: bool = False
+    event: int = -1
+    event_count: int = 0
+    excluded: str = None
+
+
+@dataclass
+class Epoch:
+    number: int
+    release: int
+    stop: int
+    stop_is_reset: bool
+    crossings: list = field(default_factory=list)
+    exclusions: list = field(default_factory=list)
+    state_changes: list = field(default_factory=list)
+
+
+class Timeline:
+
+    def __init__(self, build, logs):
+        self.build = build
+        self.logs = logs
+        self.failures = []
+        self.apb_mismatches = []
+        self.apb_checked = 0
+        self.apb_unchecked = 0
+        self.uncertain_accepts = []
+        self.epochs = []
+        self.notes = []
+        self.strobe_errors = 0
+        self.orbit_errors = 0
+        self.error_events = []
+
+    # ------------------------------------------------------------------------
+    # Core reset epochs
+    # ------------------------------------------------------------------------
+    def make_epochs(self):
+        end = self.logs.end_cycle + 1
+        events = sorted((c, kind) for c, domain, kind in self.logs.resets if domain == "core")
+        spans = []
+        if not events:
+            self.notes.append("no core reset in reset.log, crossings counted from cycle 0")
+            spans.append((0, end, False))
+        start = None
+        for cycle, kind in events:
+            if kind == "release":
+                start = cycle
+            elif start is not None:
+                spans.append((start, cycle, True))
+                start = None
+        if start is not None:
+            spans.append((start, end, False))
+        self.epochs = [Epoch(n, a, b, r) for n, (a, b, r) in enumerate(spans)]
+
+    def in_reset(self, cycle):
+        return not any(e.release <= cycle < e.stop for e in self.epochs)
+
+    # ------------------------------------------------------------------------
+    # Whole run
+    # ------------------------------------------------------------------------
+    def run(self):
+        self.make_epochs()
+        transfers = sorted(self.logs.apb, key=lambda t: (t.cycle, t.line))
+        position = 0
+        for epoch in self.epochs:
+            while position < len(transfers) and transfers[position].cycle < epoch.release:
+                self.reset_transfer(transfers[position])
+                position += 1
+            position = self.run_epoch(epoch, transfers, position)
+        for transfer in transfers[position:]:
+            self.reset_transfer(transfer)
+        self.apply_exclusions()
+
+    def reset_transfer(self, transfer):
+        """An access while the core is in reset completes with PSLVERR."""
+        if transfer.err == "A" or not self.in_reset(transfer.setup):
+            self.apb_unchecked += 1
+            return
+        self.apb_checked += 1
+        if transfer.err != "1":
+            self.apb_mismatches.append((transfer, "PSLVERR expected while the core is in reset"))
+
+    # ------------------------------------------------------------------------
+    # One epoch
+    # ------------------------------------------------------------------------
+    def run_epoch(self, epoch, transfers, position):
+        build = self.build
+        timing = self.logs.timing
+        regs = RegisterFile(build)
+        self.regs = regs
+        self.epoch = epoch
+        self.state = RUN_IDLE
+        self.state_changes = [(epoch.release, RUN_IDLE)]
+        epoch.state_changes = self.state_changes
+        self.copied = False
+        self.uncertain_keys = set()
+        self.pending = []
+        self.boundaries = []
+
+        strobes = sorted(c for c, v in timing.items() if v[0] and epoch.release <= c < epoch.stop)
+        early = [c for c in strobes if c < epoch.release + RESET_SETTLE]
+        if early:
+            self.failures.append(
+                f"strobe in cycle {early[0]}, within {RESET_SETTLE} cycles of the core reset "
+                f"release in cycle {epoch.release}: first crossing undecided")
+        strobes = [c for c in strobes if c >= epoch.release + RESET_SETTLE]
+        if not strobes:
+            while position < len(transfers) and transfers[position].cycle < epoch.stop:
+                self.transfer(transfers[position])
+                position += 1
+            return position
+
+        cycle = strobes[0]
+        strobe_index = 1
+        index = 0
+        bcn = 0
+        orbit = 0
+        orbit_acquired = False
+        marker_candidate = None
+        marker_count = 0
+        phase_candidate = None
+        phase_count = 0
+
+        while cycle < epoch.stop:
+            # Register accesses that completed before this crossing
+            while position < len(transfers) and transfers[position].cycle < cycle:
+                self.transfer(transfers[position])
+                position += 1
+
+            # Crossing number and orbit boundary
+            sampled = timing.get(cycle, (1, 0, 0, 0))
+            marker, l1a, ecr = sampled[1], sampled[2], sampled[3]
+            boundary = False
+            if index > 0:
+                bcn += 1
+                if bcn >= regs.orbit_length:
+                    bcn = 0
+                    boundary = True
+            if marker:
+                if not orbit_acquired:
+                    orbit_acquired = True
+                    bcn = 0
+                    boundary = True
+                elif bcn != 0:
+                    self.orbit_errors += 1
+                    if marker_candidate is not None and index - marker_candidate == regs.orbit_length:
+                        marker_count += 1
+                    else:
+                        marker_count = 1
+                    marker_candidate = index
+                    confirmed = marker_count >= regs.strobe_confirm
+                    self.error_events.append((epoch.number, "orbit", cycle, not confirmed))
+                    if confirmed:
+                        bcn = 0
+                        boundary = True
+                        marker_count = 0
+                        marker_candidate = None
+            if boundary:
+                orbit = (orbit + 1) % ORBIT_MOD
+                self.boundary(cycle)
+
+            physics = regs.active
+            offset = physics.scalars["BCN_OFFSET"]
+            align = physics.scalars["ALIGN_LATENCY"]
+            data_bcn = (bcn - offset) % regs.orbit_length
+            data_orbit = (orbit - (1 if bcn < offset else 0)) % ORBIT_MOD
+            crossing = Crossing(epoch=epoch.number, index=index, cycle=cycle,
+                                seq=index % SEQ_MOD, bcn=bcn, orbit=orbit, data_bcn=data_bcn,
+                                data_orbit=data_orbit, boundary=boundary, state=self.state,
+                                l1a=l1a, ecr=ecr, physics=physics, align_latency=align,
+                                t0=cycle + align + 8)
+            crossing.accept = bool(l1a) and self.state == RUN_RUNNING
+            epoch.crossings.append(crossing)
+
+            # Crossing strobes up to the next phase 0
+            next_cycle = cycle + CROSSING_CYCLES
+            while strobe_index < len(strobes) and strobes[strobe_index] < next_cycle:
+                strobe = strobes[strobe_index]
+                strobe_index += 1
+                if strobe == cycle:
+                    continue
+                self.strobe_errors += 1
+                if phase_candidate is not None and strobe - phase_candidate == CROSSING_CYCLES:
+                    phase_count += 1
+                else:
+                    phase_count = 1
+                phase_candidate = strobe
+                confirmed = phase_count >= regs.strobe_confirm
+                self.error_events.append((epoch.number, "strobe", strobe, not confirmed))
+                if confirmed:
+                    epoch.exclusions.append((strobe - INFLIGHT_CYCLES, strobe + CROSSING_CYCLES,
+                                             RULE_PHASE))
+                    next_cycle = strobe
+                    phase_count = 0
+                    phase_candidate = None
+                    break
+            cycle = next_cycle
+            index += 1
+
+        while position < len(transfers) and transfers[position].cycle < epoch.stop:
+            self.transfer(transfers[position])
+            position += 1
+
+        for kind, low, reason in self.pending:
+            epoch.exclusions.append((low, epoch.stop, reason))
+        if epoch.stop_is_reset:
+            epoch.exclusions.append((epoch.stop - INFLIGHT_CYCLES, epoch.stop,
+                                     RULE_RESET))
+        return position
+
+    # ------------------------------------------------------------------------
+    # Orbit boundary: run state and physics copy
+    # ------------------------------------------------------------------------
+    def boundary(self, cycle):
+        self.boundaries.append(cycle)
+        self.close_pending("boundary", cycle)
+        if self.state == RUN_IDLE:
+            self.commit(cycle)
+        elif self.state == RUN_STARTING:
+            if not self.copied:
+                self.copied = True
+                self.commit(cycle)
+            else:
+                self.set_state(cycle, RUN_RUNNING)
+        elif self.state == RUN_STOPPING:
+            self.set_state(cycle, RUN_IDLE)
+
+    def commit(self, cycle):
+        changed = self.regs.commit()
+        self.close_pending("commit", cycle)
+        if changed:
+            self.epoch.exclusions.append((cycle - INFLIGHT_CYCLES, cycle + CROSSING_CYCLES,
+                                          RULE_COPY))
+        if any(kind in ("scalar", "cal", "trig") for kind, _ in self.uncertain_keys):
+            self.pending.append(("commit", cycle - INFLIGHT_CYCLES, RULE_ABANDONED))
+
+    def close_pending(self, kind, cycle):
+        keep = []
+        for pending_kind, low, reason in self.pending:
+            if pending_kind == kind:
+                self.epoch.exclusions.append((low, cycle + CROSSING_CYCLES, reason))
+            else:
+                keep.append((pending_kind, low, reason))
+        self.pending = keep
+
+    def set_state(self, cycle, state):
+        self.state = state
+        self.state_changes.append((cycle, state))
+
+    def state_at(self, cycle):
+        state = RUN_IDLE
+        for change, value in self.state_changes:
+            if change <= cycle:
+                state = value
+        return state
+
+    # ------------------------------------------------------------------------
+    # APB transfers
+    # ------------------------------------------------------------------------
+    def transfer(self, transfer):
+        regs = self.regs
+        low = transfer.setup
+        high = transfer.cycle
+        met = [b for b in self.boundaries if low <= b <= high]
+        states = {self.state_at(low), self.state}
+        if low < self.epoch.release:
+            states.add(None)
+
+        if not transfer.write:
+            kind, key = decode(self.build, transfer.addr)
+            if transfer.err == "A":
+                self.apb_unchecked += 1
+                return
+            expected_err = "1" if kind is None else "0"
+            if kind == "spy_window" or None in states:
+                self.apb_unchecked += 1
+                return
+            self.apb_checked += 1
+            if transfer.err != expected_err:
+                self.apb_mismatches.append((transfer, f"error {expected_err} expected"))
+                return
+            value = regs.read_value(transfer.addr)
+            if value is None or (kind, key) in self.uncertain_keys:
+                return
+            if value != transfer.data:
+                self.apb_mismatches.append((transfer, f"read data {value:08x} expected"))
+            return
+
+        outcomes = {}
+        for state in states:
+            if state is None:
+                outcomes["1"] = None
+                continue
+            error, apply = regs.write_outcome(transfer, state)
+            if error is None:
+                outcomes["?"] = apply
+            else:
+                outcomes["1" if error else "0"] = apply
+
+        kind, key = decode(self.build, transfer.addr)
+        if transfer.err == "A":
+            self.apb_unchecked += 1
+            apply = outcomes.get("0") or outcomes.get("?")
+            if apply is not None:
+                self.uncertain_keys.add((kind, key))
+            return
+
+        if "?" in outcomes:
+            self.apb_unchecked += 1
+            apply = outcomes["?"] if transfer.err == "0" else None
+        else:
+            self.apb_checked += 1
+            if transfer.err not in outcomes:
+                wanted = "/".join(sorted(outcomes))
+                self.apb_mismatches.append((transfer, f"error {wanted} expected "
+                                            f"(run state {RUN_NAMES[self.state]})"))
+                return
+            apply = outcomes[transfer.err]
+        if transfer.err != "0":
+            return
+
+        self.uncertain_keys.discard((kind, key))
+        if kind in ("scalar", "cal", "trig") and apply is not None:
+            before = regs.shadow.copy()
+            apply()
+            if met and not before.same_as(regs.shadow):
+                self.pending.append(("commit", met[0] - INFLIGHT_CYCLES, RULE_WRITE_MET))
+            return
+        if apply is not None:
+            apply()
+        if kind == "control_rw" and key == ORBIT_LENGTH_ADDR and met:
+            self.pending.append(("boundary", low - INFLIGHT_CYCLES, RULE_ORBIT_LENGTH))
+        if kind == "control_rw" and key == STROBE_CONFIRM_ADDR and met:
+            self.notes.append(f"STROBE_CONFIRM write in cycle {high} met an orbit boundary")
+        if kind == "control_rw" and key == PLAYBACK_ADDR and regs.playback:
+            self.failures.append(f"PLAYBACK enabled in cycle {high}: playback is not modelled")
+        if kind == "control" and transfer.addr & ~3 == CONTROL_ADDR:
+            bits = transfer.data & strobe_mask(transfer.strb)
+            if bits & 1:
+                self.set_state(high, RUN_STARTING)
+                self.copied = False
+                if met:
+                    self.uncertain_accepts.append(
+                        (met[0], met[0] + 2 * CROSSING_CYCLES * self.regs.orbit_length + 9,
+                         "START write met an orbit boundary"))
+            if bits & 2:
+                self.set_state(high, RUN_STOPPING)
+                self.uncertain_accepts.append((low, high, "accept inside the STOP write"))
+                if met:
+                    self.uncertain_accepts.append(
+                        (met[0], met[0] + CROSSING_CYCLES * self.regs.orbit_length + 9,
+                         "STOP write met an orbit boundary"))
+
+    # ------------------------------------------------------------------------
+    # Exclusions
+    # ------------------------------------------------------------------------
+    def apply_exclusions(self):
+        for epoch in self.epochs:
+            for crossing in epoch.crossings:
+                for low, high, reason in epoch.exclusions:
+                    if low <= crossing.cycle <= high:
+                        crossing.excluded = reason
+                        break
+                if crossing.l1a:
+                    for low, high, _ in self.uncertain_accepts:
+                        if low <= crossing.cycle <= high:
+                            crossing.optional = True
+                            break

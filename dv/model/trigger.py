@@ -1,0 +1,290 @@
+# ============================================================================
+# trigger.py : calibration, finders, pile-up, sorting and sums
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from config import ET_SAT, HALO, OBJ_ET_MAX, TOWERS_PER_LANE, WORDS_PER_FRAME
+
+KEY_SCALE = 1 << 20
+RECIP_ONE = 1 << 16
+
+
+def recip(count):
+    """round(2^16 / n) in integers, RECIP[0] = 0. No n up to 40 ends in exactly .5."""
+    if count == 0:
+        return 0
+    return (2 * RECIP_ONE + count) // (2 * count)
+
+
+@dataclass
+class TriggerObject:
+    et: int
+    eta: int
+    phi: int
+    sat: int
+    iso: int
+    tile: int
+    energy: int = 0
+
+
+@dataclass
+class Sums:
+    et: int = 0
+    ht: int = 0
+    ex: int = 0
+    ey: int = 0
+    et_flag: int = 0
+    ht_flag: int = 0
+    ex_flag: int = 0
+    ey_flag: int = 0
+    et_full: int = 0
+    ex_full: int = 0
+    ey_full: int = 0
+    ht_full: int = 0
+
+
+@dataclass
+class Result:
+    em: np.ndarray = None
+    had: np.ndarray = None
+    valid: np.ndarray = None
+    tower_sat: np.ndarray = None
+    rho: np.ndarray = None
+    seed_sum: np.ndarray = None
+    jet_sum: np.ndarray = None
+    jet_seeds: np.ndarray = None
+    eg_seeds: np.ndarray = None
+    jet_candidates: list = field(default_factory=list)
+    eg_candidates: list = field(default_factory=list)
+    jets: list = field(default_factory=list)
+    clusters: list = field(default_factory=list)
+    sums: Sums = None
+
+
+# ----------------------------------------------------------------------------
+# Window helpers
+# ----------------------------------------------------------------------------
+def box_sum(values, top, bottom, left, right):
+    """Sum over rows i-top..i+bottom and columns j-left..j+right, zero outside."""
+    rows, cols = values.shape
+    height = top + bottom + 1
+    width = left + right + 1
+    padded = np.pad(values.astype(np.int64), ((top, bottom), (left, right)))
+    integral = np.zeros((padded.shape[0] + 1, padded.shape[1] + 1), dtype=np.int64)
+    integral[1:, 1:] = padded.cumsum(axis=0).cumsum(axis=1)
+    return (integral[height:height + rows, width:width + cols]
+            - integral[0:rows, width:width + cols]
+            - integral[height:height + rows, 0:cols]
+            + integral[0:rows, 0:cols])
+
+
+def local_maximum(values, half):
+    """True where the {value, raster index} key beats every other key of the window."""
+    rows, cols = values.shape
+    eta = np.arange(-half, rows + half)[:, None]
+    phi = np.arange(-half, cols + half)[None, :]
+    key = -(eta * cols + phi)
+    key = key + np.pad(values.astype(np.int64), half) * KEY_SCALE
+    centre = key[half:half + rows, half:half + cols]
+    result = np.ones((rows, cols), dtype=bool)
+    for d_eta in range(-half, half + 1):
+        for d_phi in range(-half, half + 1):
+            if d_eta == 0 and d_phi == 0:
+                continue
+            other = key[half + d_eta:half + d_eta + rows, half + d_phi:half + d_phi + cols]
+            result &= centre > other
+    return result
+
+
+# ----------------------------------------------------------------------------
+# Calibration
+# ----------------------------------------------------------------------------
+def unpack_lanes(build, lane_words):
+    """Raw (em, had) per tower index from the delivered words (None = failed lane)."""
+    words = np.zeros((build.num_lanes, WORDS_PER_FRAME), dtype=np.uint64)
+    for lane, frame in enumerate(lane_words):
+        if frame is not None:
+            words[lane] = np.array(frame, dtype=np.uint64)
+    shifts = np.array([0, 20, 40], dtype=np.uint64)
+    slots = (words[:, :, None] >> shifts) & np.uint64(0xFFFFF)
+    slots = slots.reshape(build.num_lanes * TOWERS_PER_LANE)[:build.num_towers].astype(np.int64)
+    return slots & 0x3FF, slots >> 10 & 0x3FF
+
+
+def calibrate_layer(raw, cal):
+    pedestal = cal & 0x3FF
+    gain = cal >> 10 & 0xFF
+    noise = cal >> 18 & 0x3FF
+    masked = (cal >> 28 & 1).astype(bool)
+    energy = np.maximum(raw - pedestal, 0)
+    energy = np.minimum((energy * gain + 32) >> 6, ET_SAT)
+    energy = np.where(energy < noise, 0, energy)
+    energy = np.where(raw == ET_SAT, ET_SAT, energy)
+    return np.where(masked, 0, energy), masked
+
+
+def calibrate(build, physics, lane_words, failed):
+    em_raw, had_raw = unpack_lanes(build, lane_words)
+    em, em_masked = calibrate_layer(em_raw, physics.cal[:, 0])
+    had, had_masked = calibrate_layer(had_raw, physics.cal[:, 1])
+
+    lane_of_tower = np.arange(build.num_towers) // TOWERS_PER_LANE
+    tower_failed = np.array([bool(failed >> lane & 1) for lane in range(build.num_lanes)])
+    tower_failed = tower_failed[lane_of_tower]
+    em = np.where(tower_failed, 0, em)
+    had = np.where(tower_failed, 0, had)
+    valid = ~tower_failed & ~(em_masked & had_masked)
+
+    # Tower t sits at eta = t mod ETA, phi = t div ETA
+    def grid(values):
+        return values.reshape(build.phi, build.eta).T.copy()
+
+    return grid(em), grid(had), grid(valid)
+
+
+# ----------------------------------------------------------------------------
+# Finders
+# ----------------------------------------------------------------------------
+def core_slices(build):
+    return slice(HALO, HALO + build.core_eta), slice(HALO, HALO + build.core_phi)
+
+
+def find_clusters(build, physics, em, had, total):
+    scalars = physics.scalars
+    seeds = local_maximum(em, 1)
+    seeds &= (em >= scalars["EG_SEED_THRESHOLD"]) & (em > 0)
+    core = np.zeros_like(seeds)
+    core[core_slices(build)] = True
+    seeds &= core
+
+    quads = [box_sum(em, 1, 0, 1, 0), box_sum(em, 1, 0, 0, 1),
+             box_sum(em, 0, 1, 1, 0), box_sum(em, 0, 1, 0, 1)]
+    cluster = np.maximum.reduce(quads)
+    had3 = box_sum(had, 1, 1, 1, 1)
+    ring = box_sum(total, 2, 2, 2, 2) - box_sum(total, 1, 1, 1, 1)
+    em_sat = box_sum((em == ET_SAT).astype(np.int64), 1, 1, 1, 1) > 0
+
+    kept = seeds & ~(128 * had3 > scalars["EG_HAD_FRACTION"] * cluster)
+    isolated = 128 * ring <= scalars["EG_ISO_FRACTION"] * cluster
+
+    candidates = []
+    for eta, phi in zip(*np.nonzero(kept)):
+        core_eta = int(eta) - HALO
+        core_phi = int(phi) - HALO
+        sat = int(em_sat[eta, phi])
+        candidates.append(TriggerObject(
+            et=OBJ_ET_MAX if sat else int(cluster[eta, phi]),
+            eta=core_eta, phi=core_phi, sat=sat, iso=int(isolated[eta, phi]),
+            tile=(core_eta // 2) * build.eg_tiles_per_row + core_phi // 2,
+            energy=int(cluster[eta, phi])))
+    return seeds, kept, candidates
+
+
+def pileup_density(build, physics, total, valid):
+    threshold = physics.scalars["PU_THRESHOLD"]
+    rho = np.zeros(build.eta, dtype=np.int64)
+    for row in range(build.eta):
+        below = valid[row] & (total[row] < threshold)
+        count = int(below.sum())
+        energy = int(total[row][below].sum())
+        rho[row] = energy * recip(count) >> 8
+    return rho
+
+
+def find_jets(build, physics, total, tower_sat, rho):
+    scalars = physics.scalars
+    half = build.half
+    seed_sum = box_sum(total, 1, 1, 1, 1)
+    seeds = local_maximum(seed_sum, half)
+    seeds &= (seed_sum >= scalars["JET_SEED_THRESHOLD"]) & (seed_sum > 0)
+    core = np.zeros_like(seeds)
+    core[core_slices(build)] = True
+    seeds &= core
+
+    # Column strips first, then rows of strips
+    strips = box_sum(total, half, half, 0, 0)
+    jet_sum = box_sum(strips, 0, 0, half, half)
+    jet_sat = box_sum(tower_sat.astype(np.int64), half, half, half, half) > 0
+
+    candidates = []
+    for eta, phi in zip(*np.nonzero(seeds)):
+        eta = int(eta)
+        phi = int(phi)
+        rows = range(max(eta - half, 0), min(eta + half, build.eta - 1) + 1)
+        pileup = (build.window * int(sum(int(rho[r]) for r in rows)) + 128) >> 8
+        energy = max(int(jet_sum[eta, phi]) - pileup, 0)
+        sat = int(jet_sat[eta, phi]) | int(energy > OBJ_ET_MAX)
+        core_eta = eta - HALO
+        core_phi = phi - HALO
+        candidates.append(TriggerObject(
+            et=OBJ_ET_MAX if sat else energy,
+            eta=core_eta, phi=core_phi, sat=sat, iso=0,
+            tile=(core_eta // 4) * build.jet_tiles_per_row + core_phi // 4,
+            energy=energy))
+    return seed_sum, jet_sum, seeds, candidates
+
+
+def leading(candidates, count):
+    return sorted(candidates, key=lambda obj: (-obj.et, obj.tile))[:count]
+
+
+# ----------------------------------------------------------------------------
+# Energy sums
+# ----------------------------------------------------------------------------
+def clamp(value, low, high):
+    return min(max(value, low), high), int(value < low or value > high)
+
+
+def energy_sums(build, physics, total, tower_sat, jet_candidates):
+    rows, cols = core_slices(build)
+    core_total = total[rows, cols]
+    core_sat = int(tower_sat[rows, cols].any())
+    columns = [int(v) for v in core_total.sum(axis=0)]
+    cos = physics.cos()
+    sin = physics.sin()
+
+    sums = Sums()
+    sums.et_full = int(core_total.sum())
+    sums.ex_full = sum(int(cos[j]) * columns[j] for j in range(build.core_phi)) >> 11
+    sums.ey_full = sum(int(sin[j]) * columns[j] for j in range(build.core_phi)) >> 11
+
+    threshold = physics.scalars["HT_THRESHOLD"]
+    contributing = [jet for jet in jet_candidates if jet.energy >= threshold]
+    sums.ht_full = sum(jet.energy for jet in contributing)
+    ht_sat = int(any(jet.sat for jet in contributing))
+
+    sums.et, clamped = clamp(sums.et_full, 0, OBJ_ET_MAX)
+    sums.et_flag = clamped | core_sat
+    sums.ex, clamped = clamp(sums.ex_full, -32768, 32767)
+    sums.ex_flag = clamped | core_sat
+    sums.ey, clamped = clamp(sums.ey_full, -32768, 32767)
+    sums.ey_flag = clamped | core_sat
+    sums.ht, clamped = clamp(sums.ht_full, 0, OBJ_ET_MAX)
+    sums.ht_flag = clamped | ht_sat
+    return sums
+
+
+# ----------------------------------------------------------------------------
+# One crossing
+# ----------------------------------------------------------------------------
+def process_crossing(build, physics, lane_words, failed):
+    result = Result()
+    em, had, valid = calibrate(build, physics, lane_words, failed)
+    total = em + had
+    tower_sat = (em == ET_SAT) | (had == ET_SAT)
+    result.em = em
+    result.had = had
+    result.valid = valid
+    result.tower_sat = tower_sat
+
+    result.eg_seeds, _, result.eg_candidates = find_clusters(build, physics, em, had, total)
+    result.rho = pileup_density(build, physics, total, valid)
+    result.seed_sum, result.jet_sum, result.jet_seeds, result.jet_candidates = find_jets(
+        build, physics, total, tower_sat, result.rho)
+    result.jets = leading(result.jet_candidates, build.num_objects)
+    result.clusters = leading(result.eg_candidates, build.num_objects)
+    result.sums = energy_sums(build, physics, total, tower_sat, result.jet_candidates)
+    return result

@@ -1,0 +1,191 @@
+// ============================================================================
+// tb_gt_sink.svh : global-trigger sink, latency and throughput checks
+// ============================================================================
+
+class tb_gt_sink;
+
+  tb_timing   timing;
+
+  // Frame being received
+  bit         in_frame;
+  int         word_index;
+  longint     frame_cycle;
+  lane_word_t words        [NUM_OUT_LANES] [WORDS_PER_FRAME];
+
+  // Sequence checks, active once armed
+  bit         armed;
+  longint     first_checked                                   = -1;
+  longint     last_cycle                                      = -1;
+  int         last_bcn                                        = -1;
+  longint     last_orbit                                      = -1;
+  int         latency                                         = -1;
+  int         latency_min                                     = 1 << 30;
+  int         latency_max                                     = -1;
+
+  // Results
+  longint     frames;
+  longint     checked;
+  lane_mask_t last_mask;
+  longint     fail_frames  [    NUM_LANES];
+
+  function new(tb_timing source);
+    timing = source;
+    for (int lane = 0; lane < NUM_LANES; lane++) fail_frames[lane] = 0;
+  endfunction
+
+  function void arm();
+    armed      = 1;
+    last_cycle = -1;
+    for (int lane = 0; lane < NUM_LANES; lane++) fail_frames[lane] = 0;
+    note("output checks armed");
+  endfunction
+
+  function void reset_core();
+    in_frame = 0;
+  endfunction
+
+  function void disarm();
+    armed = 0;
+    note("output checks disarmed");
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Values present at rising edge c
+  // --------------------------------------------------------------------------
+  function void sample (longint c, logic valid, logic first, out_word_t data);
+    if (first === 1'b1) begin
+      if (in_frame) fail($sformatf("out_first_o at word %0d of a frame", word_index));
+      in_frame    = 1;
+      word_index  = 0;
+      frame_cycle = c;
+    end
+    if (in_frame) begin
+      if (valid !== 1'b1) fail($sformatf("out_valid_o low at word %0d of a frame", word_index));
+      for (int lane = 0; lane < NUM_OUT_LANES; lane++) words[lane][word_index] = data[lane];
+      word_index++;
+      if (word_index == WORDS_PER_FRAME) begin
+        in_frame = 0;
+        finish_frame();
+      end
+    end else if (valid !== 1'b0) begin
+      fail("out_valid_o high outside a frame");
+    end
+  endfunction
+
+  function void finish_frame();
+    string             line;
+    logic       [63:0] head;
+    logic       [15:0] crc;
+    int                data_bcn;
+    longint            data_orbit;
+    lane_mask_t        mask;
+    logic       [63:0] mask_words;
+
+    frames++;
+    line = $sformatf("%0d", frame_cycle);
+    for (int lane = 0; lane < NUM_OUT_LANES; lane++) begin
+      for (int word = 0; word < WORDS_PER_FRAME; word++)
+      line = {line, " ", hex64(words[lane][word])};
+    end
+    $fdisplay(out_fd, "%s", line);
+
+    // Per-lane format
+    head = words[0][0];
+    for (int lane = 0; lane < NUM_OUT_LANES; lane++) begin
+      if (words[lane][0][63:52] !== OUT_MARKER)
+        fail($sformatf("output lane %0d: bad marker", lane));
+      if (words[lane][0][51:50] !== 2'(lane))
+        fail($sformatf("output lane %0d: bad lane field", lane));
+      if (words[lane][0][49:4] !== head[49:4] || words[lane][0][3:0] !== 4'h0) begin
+        fail($sformatf("output lane %0d: word 0 differs from lane 0", lane));
+      end
+      crc = out_crc(
+          {
+            words[lane][0],
+            words[lane][1],
+            words[lane][2],
+            words[lane][3],
+            words[lane][4],
+            words[lane][5],
+            words[lane][6],
+            words[lane][7]
+          }
+      );
+      if (words[lane][8] !== {crc, 48'h0}) begin
+        fail($sformatf("output lane %0d: word 8 %016x, expected CRC %04x", lane, words[lane][8], crc
+             ));
+      end
+    end
+
+    // Unused payload slots 37 to 55
+    if (words[2][5][63:32] !== '0 || words[2][6] !== '0 || words[2][7] !== '0) begin
+      fail("output slots 37 to 41 not zero");
+    end
+    for (int word = 1; word < WORDS_PER_FRAME - 1; word++) begin
+      if (words[3][word] !== '0) fail("output slots 42 to 55 not zero");
+    end
+
+    // Failed-lane mask
+    mask_words = {words[2][5][31:0], words[2][4][63:32]};
+    if (NUM_LANES < 64 && mask_words[63:NUM_LANES] !== '0)
+      fail("failed-lane mask bits beyond NUM_LANES");
+    mask      = mask_words[NUM_LANES-1:0];
+    last_mask = mask;
+    if (head[5] !== (|mask)) fail("header lane-failed bit differs from the mask");
+    for (int lane = 0; lane < NUM_LANES; lane++) if (mask[lane]) fail_frames[lane]++;
+
+    data_bcn   = int'(head[49:38]);
+    data_orbit = longint'(head[37:6]);
+    if (armed) check_sequence(data_bcn, data_orbit);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Throughput and latency
+  // --------------------------------------------------------------------------
+  function void check_sequence(int data_bcn, longint data_orbit);
+    int index;
+    int measured;
+
+    if (last_cycle >= 0) begin
+      if (frame_cycle - last_cycle != CROSSING_CYCLES) begin
+        fail($sformatf("output frames %0d cycles apart", frame_cycle - last_cycle));
+      end
+      if (data_bcn != (last_bcn + 1) % timing.orbit_length) begin
+        fail($sformatf("data BCN %0d follows %0d", data_bcn, last_bcn));
+      end
+      if (data_orbit != ((data_bcn == 0) ? ((last_orbit + 1) & 64'hFFFF_FFFF) : last_orbit)) begin
+        fail($sformatf(
+             "data orbit %0d follows %0d at data BCN %0d", data_orbit, last_orbit, data_bcn));
+      end
+    end
+    last_cycle = frame_cycle;
+    last_bcn = data_bcn;
+    last_orbit = data_orbit;
+
+    index = timing.find_crossing(data_bcn, 16);
+    if (index < 0) begin
+      fail($sformatf("output frame with data BCN %0d matches no recent crossing", data_bcn));
+      return;
+    end
+    if (timing.hist_orbit[index] != data_orbit) begin
+      fail($sformatf(
+           "data orbit %0d, crossing was sent as orbit %0d", data_orbit, timing.hist_orbit[index]));
+    end
+    measured = int'(frame_cycle - (timing.hist_cycle[index] + timing.hist_align[index] +
+                                   WORDS_PER_FRAME - 1));
+    if (first_checked < 0) first_checked = frame_cycle;
+    if (latency < 0) begin
+      latency = measured;
+      note($sformatf("latency %0d cycles after T0", latency));
+    end else if (measured != latency) begin
+      fail($sformatf("latency %0d cycles, earlier crossings %0d", measured, latency));
+    end
+    if (measured < latency_min) latency_min = measured;
+    if (measured > latency_max) latency_max = measured;
+    if (measured > LATENCY_LIMIT || measured < 0) begin
+      fail($sformatf("latency %0d outside 0 to %0d cycles", measured, LATENCY_LIMIT));
+    end
+    checked++;
+  endfunction
+
+endclass

@@ -1,0 +1,143 @@
+// ============================================================================
+// tb_pkg.sv : top-level testbench models, checkers and logs
+// ============================================================================
+
+package tb_pkg;
+
+  import dbk_pkg::*;
+  import dbk_reg_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Clock and bookkeeping
+  // --------------------------------------------------------------------------
+  localparam int CLK_PERIOD_PS = 2778;
+  localparam int CLK_FIRST_PS = 1389;
+  localparam int RING_CYCLES = 64;
+  localparam int SEQ_COUNT = 512;
+  localparam int MAX_REPORTED = 40;
+  localparam int OUT_WORDS = NUM_OUT_LANES * WORDS_PER_FRAME;
+  localparam int CRC_CHECK = 16'h29B1;
+  localparam int LATENCY_LIMIT = 45;
+  localparam int STALL_CYCLES = 200;
+
+  typedef logic [WORDS_PER_FRAME-1:0][WORD_W-1:0] frame_t;
+  typedef logic [NUM_OUT_LANES-1:0][WORD_W-1:0] out_word_t;
+
+  typedef struct packed {
+    logic [BCN_W-1:0]     bcn_offset;
+    logic [5:0]           align_latency;
+    logic [SEQ_W-1:0]     l1_latency;
+    logic [1:0]           pre;
+    logic [1:0]           post;
+    logic [NUM_LANES-1:0] lane_enable;
+  } phys_t;
+
+  typedef struct {
+    longint event_number;
+    int     seq_t;
+    int     data_bcn;
+    longint data_orbit;
+    int     pre;
+    int     post;
+    longint cycle;
+  } accept_t;
+
+  longint cycle = 0;
+  int error_count = 0;
+  int tb_fd = 0;
+  int timing_fd = 0;
+  int links_fd = 0;
+  int apb_fd = 0;
+  int reset_fd = 0;
+  int out_fd = 0;
+  int ro_fd = 0;
+
+  // Core cycle of the last clk_i rising edge at or before time t
+  function automatic longint cycle_at(longint t);
+    if (t < CLK_FIRST_PS) return 0;
+    return (t - CLK_FIRST_PS) / CLK_PERIOD_PS;
+  endfunction
+
+  function automatic void note(string text);
+    $fdisplay(tb_fd, "%0d %s", cycle, text);
+  endfunction
+
+  function automatic void fail(string text);
+    error_count++;
+    if (error_count <= MAX_REPORTED) begin
+      $display("ERROR cycle %0d: %s", cycle, text);
+      $fdisplay(tb_fd, "%0d ERROR %s", cycle, text);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // CRC-16/CCITT, byte table
+  // --------------------------------------------------------------------------
+  logic [15:0] crc_table[256];
+
+  function automatic void crc_build_table();
+    logic [15:0] remainder;
+    for (int value = 0; value < 256; value++) begin
+      remainder = 16'(value) << 8;
+      for (int b = 0; b < 8; b++) begin
+        remainder = remainder[15] ? ((remainder << 1) ^ CRC_POLY) : (remainder << 1);
+      end
+      crc_table[value] = remainder;
+    end
+  endfunction
+
+  function automatic logic [15:0] crc_byte(logic [15:0] crc, logic [7:0] data);
+    return {crc[7:0], 8'h00} ^ crc_table[crc[15:8]^data];
+  endfunction
+
+  function automatic logic [15:0] crc_self_test();
+    logic [15:0] crc;
+    string text;
+    text = "123456789";
+    crc  = CRC_INIT;
+    for (int i = 0; i < text.len(); i++) crc = crc_byte(crc, text[i]);
+    return crc;
+  endfunction
+
+  // Words 0 to 4 whole, then the payload bits of words 5 to 8
+  function automatic logic [15:0] link_crc(frame_t frame);
+    logic [559:0] stream;
+    logic [ 15:0] crc;
+    stream = {
+      frame[0],
+      frame[1],
+      frame[2],
+      frame[3],
+      frame[4],
+      frame[5][59:0],
+      frame[6][59:0],
+      frame[7][59:0],
+      frame[8][59:0]
+    };
+    crc = CRC_INIT;
+    for (int i = 69; i >= 0; i--) crc = crc_byte(crc, stream[8*i+:8]);
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] out_crc(logic [8*WORD_W-1:0] stream);
+    logic [15:0] crc;
+    crc = CRC_INIT;
+    for (int i = WORD_W - 1; i >= 0; i--) crc = crc_byte(crc, stream[8*i+:8]);
+    return crc;
+  endfunction
+
+  function automatic string hex64(logic [63:0] value);
+    return $sformatf("%016x", value);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Models and checkers
+  // --------------------------------------------------------------------------
+  `include "tb_reg_model.svh"
+  `include "tb_timing.svh"
+  `include "tb_link_phy.svh"
+  `include "tb_gt_sink.svh"
+  `include "tb_ro_sink.svh"
+  `include "tb_apb_master.svh"
+
+endpackage

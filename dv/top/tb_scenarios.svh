@@ -1,0 +1,748 @@
+// ============================================================================
+// tb_scenarios.svh : test scenarios selected by +test
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Waiting
+// ----------------------------------------------------------------------------
+task automatic wait_cycles(int count);
+  repeat (count) @(posedge clk_i);
+endtask
+
+task automatic wait_crossings(int count);
+  wait_cycles(count * CROSSING_CYCLES);
+endtask
+
+task automatic wait_boundary(int limit_crossings = 5000);
+  longint start;
+  int     waited;
+  start  = timing.boundaries;
+  waited = 0;
+  while (timing.boundaries == start) begin
+    @(posedge clk_i);
+    waited++;
+    if (waited > limit_crossings * CROSSING_CYCLES) begin
+      fail("no orbit boundary within the wait limit");
+      return;
+    end
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Register access with the expected PSLVERR
+// ----------------------------------------------------------------------------
+task automatic reg_access(bit write, logic [REG_ADDR_W-1:0] addr, logic [31:0] wdata,
+                          logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                          input bit either = 0);
+  bit          expect_err;
+  bit          done;
+  bit          known;
+  logic [31:0] expected;
+  expect_err = regs.expect_error(write, addr, wdata, strb, timing.state, core_in_reset);
+  known      = !write && regs.expected_read(addr, expected);
+  apb.access(write, addr, wdata, strb, rdata, err, done);
+  if (!done) begin
+    fail($sformatf("APB %s %05x did not complete", apb.access_name(write), addr));
+    return;
+  end
+  if (either) begin
+    note($sformatf(
+         "APB %s %05x across a reset returned PSLVERR %0d", apb.access_name(write), addr, err));
+    return;
+  end
+  if (err != expect_err) begin
+    fail($sformatf(
+         "APB %s %05x data %08x strobes %01x: PSLVERR %0d, expected %0d",
+         apb.access_name(
+             write
+         ),
+         addr,
+         wdata,
+         strb,
+         err,
+         expect_err
+         ));
+  end
+  if (err) return;
+  if (write) begin
+    regs.commit(addr, wdata, strb);
+    if ({addr[REG_ADDR_W-1:2], 2'b00} == CONTROL_ADDR && strb[0]) begin
+      if (wdata[CONTROL_START_BIT]) timing.start_command();
+      if (wdata[CONTROL_STOP_BIT]) timing.stop_command();
+    end
+    if ({addr[REG_ADDR_W-1:2], 2'b00} == SPY_CONTROL_ADDR && strb[0]) begin
+      if (wdata[SPY_IN_ARM_BIT]) regs.spy_in_armed = 1;
+      if (wdata[SPY_OUT_ARM_BIT]) regs.spy_out_armed = 1;
+    end
+    if ({addr[REG_ADDR_W-1:2], 2'b00} == PLAYBACK_ADDR && strb[0]) regs.playback = wdata[0];
+    if ({addr[REG_ADDR_W-1:2], 2'b00} == ORBIT_LENGTH_ADDR) begin
+      timing.orbit_length = int'(regs.current(ORBIT_LENGTH_ADDR));
+    end
+  end else if (known && rdata !== expected) begin
+    fail($sformatf("APB read %05x returned %08x, expected %08x", addr, rdata, expected));
+  end
+endtask
+
+task automatic reg_write(logic [REG_ADDR_W-1:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+  logic [31:0] rdata;
+  bit          err;
+  reg_access(1, addr, data, strb, rdata, err);
+endtask
+
+task automatic reg_read(logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+  bit err;
+  reg_access(0, addr, '0, 4'h0, data, err);
+endtask
+
+task automatic reg_expect(logic [REG_ADDR_W-1:0] addr, logic [31:0] expected,
+                          logic [31:0] mask = '1);
+  logic [31:0] data;
+  reg_read(addr, data);
+  if ((data & mask) !== (expected & mask)) begin
+    fail($sformatf(
+         "register %05x reads %08x, expected %08x under mask %08x", addr, data, expected, mask));
+  end
+endtask
+
+function automatic logic [REG_ADDR_W-1:0] lane_reg(int lane, logic [REG_ADDR_W-1:0] offset);
+  return LANE_BASE + LANE_STRIDE * REG_ADDR_W'(lane) + offset;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Configuration
+// ----------------------------------------------------------------------------
+task automatic write_trig(bit random_values);
+  real angle;
+  int  cos_value;
+  int  sin_value;
+  for (int column = 0; column < CORE_PHI; column++) begin
+    if (random_values) begin
+      cos_value = $urandom_range(4095, 0) - 2048;
+      sin_value = $urandom_range(4095, 0) - 2048;
+    end else begin
+      angle     = 2.0 * 3.14159265358979 * (column + 0.5) / CORE_PHI;
+      cos_value = $rtoi($floor(2047.0 * $cos(angle) + 0.5));
+      sin_value = $rtoi($floor(2047.0 * $sin(angle) + 0.5));
+    end
+    reg_write(TRIG_BASE + REG_ADDR_W'(8 * column), 32'(cos_value));
+    reg_write(TRIG_BASE + REG_ADDR_W'(8 * column + 4), 32'(sin_value));
+  end
+endtask
+
+task automatic write_calibration(int count);
+  int          tower;
+  int          layer;
+  logic [31:0] word;
+  for (int i = 0; i < count; i++) begin
+    tower = $urandom_range(NUM_TOWERS - 1, 0);
+    layer = $urandom_range(1, 0);
+    word  = 32'($urandom_range(7, 0)) << CAL_PEDESTAL_LSB;
+    word |= 32'($urandom_range(100, 40)) << CAL_GAIN_LSB;
+    word |= 32'($urandom_range(3, 0)) << CAL_NOISE_LSB;
+    word |= 32'($urandom_range(15, 0) == 0) << CAL_MASK_BIT;
+    reg_write(CAL_BASE + REG_ADDR_W'(8 * tower + 4 * layer), word);
+  end
+endtask
+
+task automatic write_thresholds();
+  reg_write(EG_SEED_THRESHOLD_ADDR, $urandom_range(16, 4));
+  reg_write(EG_HAD_FRACTION_ADDR, $urandom_range(64, 16));
+  reg_write(EG_ISO_FRACTION_ADDR, $urandom_range(64, 16));
+  reg_write(JET_SEED_THRESHOLD_ADDR, $urandom_range(40, 8));
+  reg_write(PU_THRESHOLD_ADDR, $urandom_range(24, 4));
+  reg_write(HT_THRESHOLD_ADDR, $urandom_range(60, 10));
+endtask
+
+// ----------------------------------------------------------------------------
+// Power-up and run start
+// ----------------------------------------------------------------------------
+task automatic release_resets();
+  wait_cycles(6);
+  @(negedge clk_i);
+  core_reset_request = 0;
+  @(posedge clk_i);
+  core_in_reset = 0;
+  apb.reset_release();
+  wait_cycles(4);
+endtask
+
+task automatic start_crossings(int orbit_length);
+  reg_write(ORBIT_LENGTH_ADDR, orbit_length);
+  timing.restart();
+  @(negedge clk_i);
+  timing.enabled = 1;
+  wait_crossings(4);
+  timing.marker_request = 1;
+  wait_boundary();
+  note("first orbit marker sent");
+endtask
+
+// START just after a boundary, then wait for RUNNING
+task automatic start_run();
+  wait_crossings(2);
+  reg_write(CONTROL_ADDR, 32'(1) << CONTROL_START_BIT);
+  wait_boundary();
+  wait_boundary();
+  wait_crossings(2);
+  if (timing.state != RUN_RUNNING) fail("testbench run state is not RUNNING after two boundaries");
+  reg_expect(STATUS_ADDR, 32'(RUN_RUNNING), 32'h3);
+  reg_write(CONTROL_ADDR, 32'(1) << CONTROL_CLEAR_BIT);
+  events_at_clear = ro.events;
+  gt.arm();
+endtask
+
+task automatic stop_run();
+  reg_write(CONTROL_ADDR, 32'(1) << CONTROL_STOP_BIT);
+  wait_boundary();
+  wait_crossings(2);
+  reg_expect(STATUS_ADDR, 32'(RUN_IDLE), 32'h3);
+endtask
+
+task automatic check_lanes_locked(int skip_lane = -1);
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    if (lane != skip_lane) reg_expect(lane_reg(lane, LANE_STATUS_OFS), 32'd2);
+  end
+endtask
+
+task automatic check_lane_counters_zero();
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4) begin
+      reg_expect(lane_reg(lane, REG_ADDR_W'(offset)), 32'd0);
+    end
+  end
+endtask
+
+task automatic drain_readout(int limit_crossings = 400);
+  int waited;
+  waited = 0;
+  while (timing.expected.size() > 0 && waited < limit_crossings) begin
+    wait_crossings(1);
+    waited++;
+  end
+  if (timing.expected.size() > 0) begin
+    fail($sformatf("%0d accepts never read out", timing.expected.size()));
+  end
+endtask
+
+// RO_LOST and RO_EVENTS count from the CLEAR_COUNTERS write of start_run
+task automatic check_readout_counters(longint lost);
+  reg_expect(RO_LOST_ADDR, 32'(lost));
+  reg_expect(RO_EVENTS_ADDR, 32'(ro.events - events_at_clear));
+  reg_expect(EVENT_COUNT_ADDR, 32'(timing.event_count));
+endtask
+
+// ----------------------------------------------------------------------------
+// Register map checks in IDLE
+// ----------------------------------------------------------------------------
+task automatic register_checks();
+  logic [31:0] data;
+  reg_expect(ID_ADDR, ID_VALUE);
+  reg_read(STATUS_ADDR, data);
+  reg_read(20'h00028, data);
+  reg_read(20'h01058, data);
+  reg_read(lane_reg(0, 20'h18), data);
+  reg_read(lane_reg(NUM_LANES, LANE_STATUS_OFS), data);
+  reg_read(CAL_BASE + REG_ADDR_W'(8 * NUM_TOWERS), data);
+  reg_read(TRIG_BASE + REG_ADDR_W'(8 * CORE_PHI), data);
+  reg_read(OUT_SPY_BASE + OUT_SPY_STRIDE * 288, data);
+  reg_write(STATUS_ADDR, 32'h1);
+  reg_write(BCN_ADDR, 32'h5);
+  reg_write(CONTROL_ADDR, 32'(1) << CONTROL_STOP_BIT);
+  reg_write(ORBIT_LENGTH_ADDR, 32'd10);
+  reg_write(ORBIT_LENGTH_ADDR, 32'h1000);
+  reg_write(STROBE_CONFIRM_ADDR, 32'd0);
+  reg_write(BCN_OFFSET_ADDR, 32'd16);
+  reg_write(ALIGN_LATENCY_ADDR, 32'd27);
+  reg_write(ALIGN_LATENCY_ADDR, 32'd35);
+  reg_write(L1_LATENCY_ADDR, 32'd15);
+  reg_write(L1_LATENCY_ADDR, 32'd501);
+  reg_write(READOUT_WINDOW_ADDR, 32'h6);
+  reg_write(LOCK_GOOD_ADDR, 32'd0);
+  reg_write(EG_ISO_FRACTION_ADDR, 32'hFFFF_FF55, 4'b0001);
+  reg_read(EG_ISO_FRACTION_ADDR, data);
+  reg_write(HT_THRESHOLD_ADDR, 32'h0003_0000, 4'b0100);
+  reg_read(HT_THRESHOLD_ADDR, data);
+  reg_write(HT_THRESHOLD_ADDR, 32'd30);
+  reg_write(ORBIT_LENGTH_ADDR, 32'h0000_0100, 4'b0001);
+  reg_read(ORBIT_LENGTH_ADDR, data);
+  reg_write(LANE_ENABLE1_ADDR, 32'hFFFF_FFFF);
+  reg_read(LANE_ENABLE1_ADDR, data);
+  reg_read(LANE_ENABLE0_ADDR, data);
+  reg_write(TRIG_BASE, 32'h0000_0800);
+  reg_read(TRIG_BASE, data);
+  reg_read(CAL_BASE + 20'h4, data);
+
+  // Spy windows and the input spy against playback
+  reg_write(OUT_SPY_BASE + 20'h4, 32'h1234_5678);
+  reg_read(OUT_SPY_BASE + 20'h4, data);
+  reg_write(IN_SPY_CONFIG_ADDR, 32'h0);
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_ARM_BIT);
+  reg_write(PLAYBACK_ADDR, 32'h1);
+  reg_read(IN_SPY_BASE, data);
+  reg_write(IN_SPY_BASE, 32'h0);
+  reg_read(OUT_SPY_BASE + 20'h4, data);
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_TRIGGER_BIT);
+endtask
+
+// Accesses that RUNNING must refuse
+task automatic running_checks();
+  logic [31:0] data;
+  reg_write(EG_SEED_THRESHOLD_ADDR, 32'd9);
+  reg_write(CAL_BASE, 32'h0001_0000);
+  reg_write(TRIG_BASE + 20'h4, 32'h0000_0100);
+  reg_write(ORBIT_LENGTH_ADDR, 32'd128);
+  reg_write(CONTROL_ADDR, 32'(1) << CONTROL_START_BIT);
+  reg_read(L1_LATENCY_ADDR, data);
+  reg_read(READOUT_WINDOW_ADDR, data);
+endtask
+
+// ----------------------------------------------------------------------------
+// Scenarios
+// ----------------------------------------------------------------------------
+task automatic test_smoke();
+  register_checks();
+  write_thresholds();
+  write_trig(0);
+  write_calibration(48);
+  reg_write(READOUT_WINDOW_ADDR, 32'h5);
+  reg_write(L1_LATENCY_ADDR, 32'd100);
+  phy.random_skews();
+  start_crossings(64);
+
+  // An accept in IDLE must be ignored
+  timing.accept_request = 1;
+  start_run();
+  running_checks();
+  check_lanes_locked();
+  ro.ready_percent          = 50;
+  timing.accept_denominator = 20;
+  timing.accepts_on         = 1;
+  wait_crossings(300);
+  timing.accepts_on = 0;
+  drain_readout();
+  check_readout_counters(0);
+  reg_expect(STROBE_ERRORS_ADDR, 32'd0);
+  reg_expect(ORBIT_ERRORS_ADDR, 32'd0);
+  stop_run();
+  timing.accept_request = 1;
+  wait_crossings(20);
+  if (ro.events != timing.accepts_sent) fail("an accept outside RUNNING produced an event");
+endtask
+
+task automatic test_lanes();
+  int slip_lane;
+  phy.random_skews();
+  phy.skew[0] = 0;
+  phy.skew[1] = 16;
+  phy.skew[2] = 16;
+  phy.skew[3] = 0;
+  phy.skew[5] = 16;
+  slip_lane   = 12;
+  if (phy.skew[slip_lane] > 12) phy.skew[slip_lane] = 12;
+  reg_write(ALIGN_LATENCY_ADDR, 32'd32);
+  reg_write(LANE_ENABLE0_ADDR, ~(32'd1 << 30));
+  write_thresholds();
+  write_trig(0);
+  start_crossings(64);
+  start_run();
+  check_lanes_locked();
+
+  // Single errors on a locked lane
+  phy.crc_faults[7]     = 1;
+  phy.marker_faults[20] = 1;
+  phy.bcn_faults[25]    = 1;
+  wait_crossings(20);
+
+  // Relock after LOCK_BAD bad frames, lane loss, slip
+  phy.crc_faults[5]         = 3;
+  phy.loss_frames[9]        = 4;
+  phy.slip_words[slip_lane] = 3;
+  wait_crossings(80);
+
+  check_lanes_locked();
+  reg_expect(lane_reg(7, LANE_CRC_OFS), 32'd1);
+  reg_expect(lane_reg(7, LANE_MARKER_OFS), 32'd0);
+  reg_expect(lane_reg(20, LANE_MARKER_OFS), 32'd1);
+  reg_expect(lane_reg(20, LANE_CRC_OFS), 32'd0);
+  for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4) begin
+    reg_expect(lane_reg(30, REG_ADDR_W'(offset)), 32'd0);
+  end
+  // Bad frames that complete before the read of an earlier crossing turn it unlocked, so only
+  // the first CRC error of lane 5 is certain even at skew 16.
+  lane_counter_at_least(5, LANE_CRC_OFS, 1);
+  lane_counter_at_least(5, LANE_UNLOCKED_OFS, 1);
+  if (gt.fail_frames[5] < 3)
+    fail($sformatf("lane 5 failed in %0d frames, expected at least 3", gt.fail_frames[5]));
+  lane_counter_at_least(9, LANE_BCN_OFS, 1);
+  lane_counter_at_least(25, LANE_BCN_OFS, 1);
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    if (lane inside {5, 7, 9, 20, 25, 30, slip_lane}) begin
+      if (gt.fail_frames[lane] == 0) fail($sformatf("lane %0d never flagged failed", lane));
+    end else if (gt.fail_frames[lane] != 0) begin
+      fail($sformatf("lane %0d flagged failed in %0d frames", lane, gt.fail_frames[lane]));
+    end
+  end
+  if (gt.last_mask != (lane_mask_t'(1) << 30)) begin
+    fail($sformatf("failed-lane mask %09x after recovery", gt.last_mask));
+  end
+  stop_run();
+endtask
+
+task automatic lane_counter_at_least(int lane, logic [REG_ADDR_W-1:0] offset, int least);
+  logic [31:0] data;
+  reg_read(lane_reg(lane, offset), data);
+  if (data < least)
+    fail($sformatf("lane %0d counter %02x is %0d, expected at least %0d", lane, offset, data, least
+         ));
+endtask
+
+task automatic test_bcn_offset();
+  reg_write(BCN_OFFSET_ADDR, 32'd3);
+  reg_write(READOUT_WINDOW_ADDR, 32'h5);
+  write_trig(0);
+  phy.random_skews();
+  start_crossings(64);
+  start_run();
+  ro.ready_percent  = 50;
+  timing.accepts_on = 1;
+  wait_crossings(64 * 6);
+  timing.accepts_on = 0;
+  drain_readout();
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    if (gt.fail_frames[lane] != 0)
+      fail($sformatf("lane %0d failed in %0d frames", lane, gt.fail_frames[lane]));
+  end
+  check_lane_counters_zero();
+  check_readout_counters(0);
+  stop_run();
+endtask
+
+task automatic test_readout();
+  reg_write(READOUT_WINDOW_ADDR, 32'h5);
+  reg_write(L1_LATENCY_ADDR, L1_LATENCY_MIN);
+  write_trig(0);
+  phy.random_skews();
+  start_crossings(200);
+  start_run();
+  ro.ready_percent          = 50;
+  timing.accept_denominator = 40;
+  timing.accept_window      = 128;
+  timing.accept_limit       = 8;
+  timing.accepts_on         = 1;
+  wait_crossings(4200);
+  timing.accepts_on = 0;
+  drain_readout();
+  if (ro.busy_cycles != 0) fail($sformatf("busy_o high for %0d cycles", ro.busy_cycles));
+  if (ro.events != timing.accepts_sent)
+    fail($sformatf("%0d events for %0d accepts", ro.events, timing.accepts_sent));
+  note($sformatf(
+       "readout: %0d accepts, %0d events, %0d words, busy %0d cycles",
+       timing.accepts_sent,
+       ro.events,
+       ro.words_taken,
+       ro.busy_cycles
+       ));
+  check_readout_counters(0);
+  stop_run();
+endtask
+
+task automatic test_derand_full();
+  int accepts;
+  reg_write(READOUT_WINDOW_ADDR, 32'h8);
+  reg_write(L1_LATENCY_ADDR, L1_LATENCY_MIN);
+  phy.random_skews();
+  start_crossings(64);
+  start_run();
+  ro.stall = 1;
+  accepts  = DERAND_SLOTS + 4;
+  for (int i = 0; i < accepts; i++) begin
+    timing.accept_request = 1;
+    wait_crossings(3);
+    if (i < DERAND_SLOTS - BUSY_FREE_SLOTS && ro.busy_now)
+      fail($sformatf("busy_o after %0d accepts", i + 1));
+    if (i >= DERAND_SLOTS - BUSY_FREE_SLOTS && !ro.busy_now) begin
+      fail($sformatf("busy_o low after %0d accepts", i + 1));
+    end
+  end
+  reg_expect(RO_STATUS_ADDR, 32'h20);
+  reg_expect(RO_LOST_ADDR, 32'(accepts - DERAND_SLOTS));
+  ro.stall         = 0;
+  ro.ready_percent = 100;
+  for (int waited = 0; waited < 400 && ro.events < DERAND_SLOTS; waited++) wait_crossings(1);
+  if (ro.events != DERAND_SLOTS)
+    fail($sformatf("%0d events after recovery, expected %0d", ro.events, DERAND_SLOTS));
+  wait_crossings(2);
+  if (ro.busy_now) fail("busy_o still high after the sink recovered");
+  reg_expect(RO_STATUS_ADDR, 32'(DERAND_SLOTS));
+  timing.accept_request = 1;
+  wait_crossings(40);
+  drain_readout();
+  if (ro.dropped_reported != accepts - DERAND_SLOTS) begin
+    fail($sformatf(
+         "events report %0d dropped accepts, expected %0d",
+         ro.dropped_reported,
+         accepts - DERAND_SLOTS
+         ));
+  end
+  check_readout_counters(accepts - DERAND_SLOTS);
+  stop_run();
+endtask
+
+task automatic test_timing();
+  phy.random_skews();
+  start_crossings(64);
+  start_run();
+  ro.ready_percent          = 70;
+  timing.accept_denominator = 10;
+  timing.accepts_on         = 1;
+  wait_crossings(30);
+  timing.combo_on_marker = 1;
+  wait_boundary();
+  wait_crossings(10);
+  timing.strobe_glitch_phase = 4;
+  wait_crossings(20);
+  timing.orbit_glitch_bcn = 10;
+  wait_crossings(80);
+  timing.accepts_on = 0;
+  drain_readout();
+  reg_expect(STROBE_ERRORS_ADDR, 32'd1);
+  reg_expect(ORBIT_ERRORS_ADDR, 32'd1);
+  reg_expect(STATUS_ADDR, 32'hC, 32'hC);
+  check_readout_counters(0);
+  stop_run();
+endtask
+
+task automatic test_resets();
+  logic [31:0] data;
+  logic [31:0] old_value;
+  logic [31:0] new_value;
+  bit          err;
+  bit          done;
+  phy.random_skews();
+  reg_write(L1_LATENCY_ADDR, 32'd40);
+  start_crossings(64);
+  start_run();
+  ro.ready_percent          = 50;
+  timing.accept_denominator = 8;
+  timing.accepts_on         = 1;
+  wait_crossings(40);
+
+  // APB reset in the access phase of a write
+  old_value = regs.current(OUT_SPY_CONFIG_ADDR);
+  new_value = 32'h0123_0051 & regs.info(OUT_SPY_CONFIG_ADDR).mask;
+  fork
+    apb.access(1, OUT_SPY_CONFIG_ADDR, 32'h0123_0051, 4'hF, data, err, done);
+    begin
+      repeat (2) @(posedge pclk_i);
+      apb.reset_assert();
+    end
+  join
+  repeat (3) @(posedge pclk_i);
+  apb.reset_release();
+  reg_expect(ID_ADDR, ID_VALUE);
+  reg_read(OUT_SPY_CONFIG_ADDR, data);
+  if (data !== old_value && data !== new_value) begin
+    fail($sformatf("abandoned write left OUT_SPY_CONFIG at %08x", data));
+  end
+  regs.commit(OUT_SPY_CONFIG_ADDR, data, 4'hF);
+
+  // APB reset in the access phase of a read
+  fork
+    apb.access(0, ID_ADDR, '0, 4'h0, data, err, done);
+    begin
+      repeat (2) @(posedge pclk_i);
+      apb.reset_assert();
+    end
+  join
+  repeat (3) @(posedge pclk_i);
+  apb.reset_release();
+  reg_expect(L1_LATENCY_ADDR, 32'd40);
+  wait_crossings(20);
+
+  // Core reset in mid-traffic, with an access in flight
+  gt.disarm();
+  @(negedge clk_i);
+  fork
+    begin
+      reg_access(0, ID_ADDR, '0, 4'h0, data, err, 1);
+    end
+    begin
+      wait_cycles(1);
+      @(negedge clk_i);
+      core_reset_request = 1;
+      timing.restart();
+      @(posedge clk_i);
+      core_in_reset = 1;
+    end
+  join
+  timing.expected.delete();
+  regs.reset_core();
+  timing.orbit_length = ORBIT_LENGTH_RESET;
+  reg_read(ID_ADDR, data);
+  wait_cycles(20);
+  @(negedge clk_i);
+  core_reset_request = 0;
+  @(posedge clk_i);
+  core_in_reset = 0;
+  reg_expect(ID_ADDR, ID_VALUE);
+  reg_expect(L1_LATENCY_ADDR, L1_LATENCY_RESET);
+
+  // Second run after the core reset
+  reg_write(L1_LATENCY_ADDR, 32'd40);
+  reg_write(READOUT_WINDOW_ADDR, 32'h1);
+  start_crossings(64);
+  start_run();
+  check_lanes_locked();
+  timing.accepts_on = 1;
+  wait_crossings(120);
+  timing.accepts_on = 0;
+  drain_readout();
+  check_readout_counters(0);
+  stop_run();
+endtask
+
+task automatic test_accuracy();
+  write_trig(1);
+  phy.random_skews();
+  phy.accuracy_mode = 1;
+  start_crossings(100);
+  start_run();
+  phy.crc_faults[3] = 1;
+  wait_crossings(5000);
+  phy.crc_faults[17%NUM_LANES] = 1;
+  wait_crossings(5000);
+  stop_run();
+endtask
+
+// ----------------------------------------------------------------------------
+// Start and end of a run
+// ----------------------------------------------------------------------------
+task automatic write_meta();
+  int fd;
+  fd = $fopen({out_dir, "/meta.txt"}, "w");
+  $fdisplay(fd, "test=%s", test_name);
+  $fdisplay(fd, "seed=%0d", seed);
+  $fdisplay(fd, "CORE_ETA=%0d", CORE_ETA);
+  $fdisplay(fd, "CORE_PHI=%0d", CORE_PHI);
+  $fdisplay(fd, "JET_WINDOW=%0d", JET_WINDOW);
+  $fdisplay(fd, "NUM_OBJECTS=%0d", NUM_OBJECTS);
+  $fdisplay(fd, "NUM_LANES=%0d", NUM_LANES);
+  $fdisplay(fd, "clk_period_ps=%0d", CLK_PERIOD_PS);
+  $fdisplay(fd, "pclk_period_ps=%0d", pclk_same ? CLK_PERIOD_PS : 2 * PCLK_HALF_PS);
+  $fdisplay(fd, "pclk_same=%0d", pclk_same);
+  $fdisplay(fd, "check_from=%0d", gt.first_checked);
+  $fdisplay(fd, "end_cycle=%0d", cycle);
+  if (gt.latency >= 0) $fdisplay(fd, "latency=%0d", gt.latency);
+  else $fdisplay(fd, "latency=none");
+  $fclose(fd);
+endtask
+
+task automatic finish_test();
+  if (gt.checked == 0) fail("no output frame was checked");
+  if (phy.collisions != 0)
+    fail($sformatf("%0d link words overwritten in the PHY model", phy.collisions));
+  if (crc_self_test() != CRC_CHECK) fail("CRC check value of the testbench is wrong");
+  note($sformatf(
+       "frames %0d, checked %0d, latency %0d (min %0d, max %0d) cycles after T0",
+       gt.frames,
+       gt.checked,
+       gt.latency,
+       gt.latency_min,
+       gt.latency_max
+       ));
+  note($sformatf(
+       "accepts %0d, events %0d, dropped reported %0d, busy cycles %0d, APB transfers %0d",
+       timing.accepts_sent,
+       ro.events,
+       ro.dropped_reported,
+       ro.busy_cycles,
+       apb.transfers
+       ));
+  $display("latency %0d cycles after T0 over %0d crossings", gt.latency, gt.checked);
+  write_meta();
+  if (error_count == 0) begin
+    $fdisplay(tb_fd, "TEST PASSED");
+    $fclose(tb_fd);
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end else begin
+    $fdisplay(tb_fd, "TEST FAILED");
+    $fclose(tb_fd);
+    $display("TEST FAILED %s with %0d errors", test_name, error_count);
+    $fatal(1, "test failed");
+  end
+endtask
+
+function automatic int open_log(string name);
+  int fd;
+  fd = $fopen({out_dir, "/", name}, "w");
+  if (fd == 0) $fatal(1, "cannot open %s/%s", out_dir, name);
+  return fd;
+endfunction
+
+// Both resets fall 1 ps after time zero so that the asynchronous resets see
+// an edge before the first clock edge.
+initial begin
+  apb_if.presetn = 1'b1;
+  apb_if.psel    = 1'b0;
+  apb_if.penable = 1'b0;
+  apb_if.pwrite  = 1'b0;
+  apb_if.paddr   = '0;
+  apb_if.pwdata  = '0;
+  apb_if.pstrb   = '0;
+  apb_if.pprot   = '0;
+
+  void'($value$plusargs("test=%s", test_name));
+  void'($value$plusargs("outdir=%s", out_dir));
+  void'($value$plusargs("seed=%d", seed));
+  void'($urandom(seed * 7919 + test_name.len()));
+
+  tb_fd     = open_log("tb.log");
+  timing_fd = open_log("timing.log");
+  links_fd  = open_log("links.log");
+  apb_fd    = open_log("apb.log");
+  reset_fd  = open_log("reset.log");
+  out_fd    = open_log("out.log");
+  ro_fd     = open_log("ro.log");
+  $fdisplay(reset_fd, "0 core assert");
+  $fdisplay(reset_fd, "0 apb assert");
+
+  crc_build_table();
+  regs   = new();
+  timing = new(regs);
+  phy    = new();
+  gt     = new(timing);
+  ro     = new(timing);
+  apb    = new(apb_if);
+  note($sformatf("test %s, seed %0d", test_name, seed));
+
+  case (test_name)
+    "smoke", "small": max_cycles = 20000;
+    "lanes", "bcn_offset", "timing", "derand_full": max_cycles = 20000;
+    "resets": max_cycles = 30000;
+    "readout": max_cycles = 60000;
+    "accuracy": max_cycles = 120000;
+    default: begin
+      fail($sformatf("unknown test %s", test_name));
+      max_cycles = 0;
+    end
+  endcase
+  started = 1;
+  #1;
+  rst_ni         = 1'b0;
+  apb_if.presetn = 1'b0;
+
+  release_resets();
+  case (test_name)
+    "smoke", "small": test_smoke();
+    "lanes":          test_lanes();
+    "bcn_offset":     test_bcn_offset();
+    "readout":        test_readout();
+    "derand_full":    test_derand_full();
+    "timing":         test_timing();
+    "resets":         test_resets();
+    "accuracy":       test_accuracy();
+    default:          ;
+  endcase
+  finish_test();
+end

@@ -1,0 +1,49 @@
+# ============================================================================
+# top.mk : top-level testbench builds and tests
+# ============================================================================
+
+TOP_TB_F       := dv/top/tb.f
+TOP_CHECKER    := dv/model/check.py
+TOP_SOURCES    := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) \
+                  $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.f)
+
+TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log tb.log sim.log
+TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small
+TOP_TESTS      := $(addprefix top-,$(TOP_TEST_NAMES))
+
+# ----------------------------------------------------------------------------
+# Build configurations
+# ----------------------------------------------------------------------------
+TOP_DEFINES_default :=
+TOP_DEFINES_small   := +define+DBK_CORE_ETA=4 +define+DBK_CORE_PHI=8 \
+                       +define+DBK_JET_WINDOW=7 +define+DBK_NUM_OBJECTS=8
+
+TOP_CONFIG_small    := small
+TOP_ARGS_timing     := +pclk_same
+
+.PHONY: top-build $(TOP_TESTS)
+
+top-build: $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
+
+$(BUILD)/top/%/Vtb_top: $(TOP_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) --timescale 1ps/1ps $(TOP_DEFINES_$*) -f $(TOP_F) -f $(TOP_TB_F) \
+	  --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+# ----------------------------------------------------------------------------
+# Tests: the simulation must pass, then the reference model must agree
+# ----------------------------------------------------------------------------
+define TOP_TEST_RULE
+top-$(1): $(BUILD)/top/$(2)/Vtb_top
+	@mkdir -p $(BUILD)/top/$(1)
+	@rm -f $(addprefix $(BUILD)/top/$(1)/,$(TOP_LOGS))
+	$(BUILD)/top/$(2)/Vtb_top $(RUN_FLAGS) +test=$(1) +outdir=$(BUILD)/top/$(1) +seed=$(SEED) \
+	  $(TOP_ARGS_$(1)) > $(BUILD)/top/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  tail -5 $(BUILD)/top/$(1)/sim.log; \
+	  grep -q "^TEST PASSED" $(BUILD)/top/$(1)/sim.log && [ $$$$rc -eq 0 ]
+	@test -f $(TOP_CHECKER) || { echo "$(TOP_CHECKER) missing, model check cannot run"; exit 1; }
+	$(PYTHON) $(TOP_CHECKER) $(BUILD)/top/$(1)
+endef
+
+$(foreach test,$(TOP_TEST_NAMES),$(eval $(call TOP_TEST_RULE,$(test),$(or $(TOP_CONFIG_$(test)),default))))
