@@ -24,5 +24,5 @@ yosys -q -l "$log" -p "
   stat
 " > /dev/null
 
-grep -q "Number of cells" "$log" || { echo "elab ${build}: no statistics in log"; exit 1; }
+grep -Eq "Number of cells|^ +[0-9]+ +cells" "$log" || { echo "elab ${build}: no statistics in log"; exit 1; }
 echo "elab ${build}: no latch, loop, undriven or multiply driven net"
