@@ -94,14 +94,18 @@ inside the block.
 A core reset returns every core register, including all configuration, to its
 reset value. While the core is in reset the trigger path, the output lanes and
 the readout port are idle (``out_valid_o``, ``ro_tvalid_o`` and ``busy_o`` are
-low), and every APB access completes with PSLVERR and has no effect.
+low), and every APB access completes with PSLVERR within eight ``pclk_i``
+cycles and has no effect. The wait lets an access that starts just as the core
+leaves reset be served normally.
 
 An APB reset leaves the trigger path, the configuration and the readout running.
 An APB access that is in flight when either reset asserts is abandoned. A write
 that had already been issued to the core before the reset asserted completes
 in the core and takes effect, and its response is discarded. A write that had
 not been issued has no effect. The first access after either reset ends is
-served normally and never receives the response of an abandoned access.
+served normally and never receives the response of an abandoned access. After
+either reset the bridge waits four cycles of each clock before it passes an
+access to the core.
 
 3. Timing Port and Crossings
 ============================
@@ -115,7 +119,8 @@ strobe after a core reset sets phase 0 to the strobe cycle and starts the
 crossing sequence. After that, a strobe at any phase other than 0 is counted in
 STROBE_ERRORS and ignored. The phase moves only when strobes arrive at one new
 phase on STROBE_CONFIRM consecutive crossings, and then takes that phase from
-the last of them. A missing strobe changes nothing.
+the last of them. The strobes that confirm a move are also counted in
+STROBE_ERRORS. A missing strobe changes nothing.
 
 Every crossing slot of nine cycles starting at phase 0 is one crossing, and the
 trigger path processes every crossing whether a run is in progress or not.
@@ -135,7 +140,8 @@ a crossing whose BCN is 0 is expected. A marker in any other crossing is
 counted in ORBIT_ERRORS and changes nothing else, unless markers arrive at the
 same new position, each ORBIT_LENGTH crossings after the previous one, on
 STROBE_CONFIRM consecutive orbits. The last of them then sets the BCN of its
-crossing to 0 and counts as an orbit boundary. An unconfirmed marker never
+crossing to 0 and counts as an orbit boundary. The markers that confirm a move
+are also counted in ORBIT_ERRORS. An unconfirmed marker never
 changes the BCN, the orbit counter or the run state.
 
 Each crossing is labelled with the crossing number and orbit of its data:
@@ -499,7 +505,8 @@ where PRE and POST come from READOUT_WINDOW. Each taken accept occupies one of
 event is accepted on the readout port. ``busy_o`` is high while fewer than four
 slots are free. A slot freed by the last word of an event taken in cycle x is
 available to an accept whose phase-0 cycle is c when x <= c + 2. ``busy_o`` and
-RO_STATUS show a freed slot from cycle x + 1. An accept that finds no free slot
+RO_STATUS show a freed slot from cycle x + 1, and a slot taken by an accept
+whose phase-0 cycle is c from cycle c + 3. An accept that finds no free slot
 is dropped and counted in RO_LOST. A dropped accept still consumes an event
 number, and the header of the next event taken reports the number of accepts
 dropped between the previous taken accept and its own.
@@ -552,7 +559,11 @@ crossings after the crossing of the trigger and stops. SPY_STATUS then gives
 the entry that holds the oldest crossing. The trigger sources are a
 SPY_CONTROL command and, as enabled in IN_SPY_CONFIG, an accept, a lane failure
 or a data BCN equal to IN_SPY_CONFIG's crossing number. The first trigger of an
-arming counts and later ones are ignored.
+arming counts and later ones are ignored. A command or accept trigger counts for
+the crossing being recorded when it arrives, or the next one, which for the
+input spy is three to four crossings after the crossing of the accept's data,
+so IN_POST must be at least 4 to keep the accepted crossing. A lane-failure or
+BCN trigger counts for its own crossing.
 
 10.2 Output spy
 ---------------
@@ -568,7 +579,8 @@ While PLAYBACK is enabled, the input spy rows drive all lane receivers in place
 of ``link_data_i`` and ``link_valid_i``. Entry c is played in one crossing, word
 w entering the receivers at phase (w + 2) mod 9, as from a lane with a skew of
 two cycles. Entries 0 to 15 are played in turn from the crossing after
-enabling, and the sequence loops until PLAYBACK is cleared. The frame checks stay
+enabling, and the sequence loops until PLAYBACK is cleared. Clearing PLAYBACK
+stops the played words at once, even within a frame. The frame checks stay
 active. The expected crossing number of a crossing in playback is the
 crossing-number field of the frame played on lane 0 in that crossing. The
 crossing labels of section 3.2 are unchanged.
@@ -591,7 +603,7 @@ Addresses are byte addresses of 32-bit registers, and bits [1:0] of the address
 are ignored. Writes honour PSTRB, bytes with a clear strobe keep their value,
 and range checks apply to the resulting value. Unused bits read as 0 and are
 ignored on write. Reads of a physics register return the written (shadow)
-value.
+value. Reads of the write-only registers CONTROL and SPY_CONTROL return 0.
 
 PSLVERR is returned, and nothing is changed, for:
 
@@ -652,7 +664,8 @@ sets, which happens only outside RUNNING.
    ========  ==============  ====  ========================================================  ==========
 
 CLEAR_COUNTERS clears STROBE_ERRORS, ORBIT_ERRORS, RO_LOST, RO_EVENTS and every
-lane counter. ORBIT_LENGTH and STROBE_CONFIRM take effect at once.
+lane counter, and wins over a count in the same cycle. ORBIT_LENGTH and
+STROBE_CONFIRM take effect at once.
 
 .. table:: Lane registers, lane l at 0x00800 + 0x20 * l
 
