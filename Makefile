@@ -19,7 +19,7 @@ RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all lint test elab mutants synth pnr model accuracy clean FORCE \
+.PHONY: all lint test elab mutants regmap-check clean FORCE \
         $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -45,10 +45,16 @@ FORCE:
 -include dv/top/top.mk
 
 # ----------------------------------------------------------------------------
+# Register map agreement between the SV package and the C header
+# ----------------------------------------------------------------------------
+regmap-check:
+	$(PYTHON) scripts/check_regmap.py
+
+# ----------------------------------------------------------------------------
 # Aggregate targets
 # ----------------------------------------------------------------------------
 test:
-	bash scripts/run_tests.sh $(addprefix unit-,$(UNIT_TESTS)) $(TOP_TESTS)
+	bash scripts/run_tests.sh regmap-check $(addprefix unit-,$(UNIT_TESTS)) $(TOP_TESTS)
 
 lint:
 	bash scripts/lint.sh
