@@ -60,7 +60,7 @@ lint:
 	bash scripts/lint.sh
 
 elab:
-	bash scripts/elab.sh
+	bash scripts/elab.sh default && bash scripts/elab.sh small
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -13,9 +13,10 @@ defines=$(build_defines "$build" | sed 's/+define+/-D /g')
 mkdir -p build/elab
 log=build/elab/${build}.log
 
+# The sorters unroll all-pairs compare loops past the default unroll limit
 # check -assert fails on undriven or multiply driven nets and on logic loops
 yosys -q -l "$log" -p "
-  read_slang ${defines} -f rtl/dbk_top.f --top dbk_top
+  read_slang ${defines} --unroll-limit=100000 -f rtl/dbk_top.f --top dbk_top
   hierarchy -check -top dbk_top
   proc
   opt_clean

@@ -1,0 +1,108 @@
+..
+   ==========================================================================
+   design_review.rst : review findings, fixes and covering tests
+   ==========================================================================
+
+############################
+Dubreka-CJT Design Review
+############################
+
+1. Findings
+===========
+
+The architecture was reviewed against the requirements before design work, and
+a second review of the plan followed. Each finding below is a failing case that
+the reviewers worked through the plan. The table gives its severity, the fix now
+in the design or the reason for none, and the make target that covers it. A
+finding marked "not yet covered" has no test or run yet and is also listed under
+known issues in the README.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 5 8 35 35 17
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - High
+     - Lanes whose skews differ by 9 to 16 cycles hold different numbers of complete frames at the common read cycle, so an early lane delivers the next crossing's frame and stays zeroed while locked.
+     - Four tagged frame slots per lane, read by matching the tag to the expected crossing number. Consecutive crossing-number errors drop lock.
+     - unit-link_rx, top-lanes
+   * - R2
+     - High
+     - A physics write made after the last IDLE orbit boundary and before START is never copied, and the run uses the old value.
+     - The first boundary in STARTING performs the copy and the next one enters RUNNING. Writes outside IDLE are refused.
+     - unit-ctrl
+   * - R3
+     - High
+     - A reset of one clock domain alone leaves the other half of the register bridge handshake in its old state, so the next access completes with stale data or an abandoned write runs later.
+     - Both resets are synchronized into both domains and clear the handshake state on both sides.
+     - unit-ctrl, top-resets
+   * - R4
+     - High
+     - One glitch on the crossing strobe shortens two crossing slots, drops a crossing and shifts the crossing counter.
+     - The phase counter is a flywheel that moves only after STROBE_CONFIRM strobes at the new phase. The orbit marker is handled the same way.
+     - unit-ctrl, top-timing
+   * - R5
+     - Medium
+     - Playback reads the input spy RAM every cycle, so an APB access to the spy window or arming the input spy during playback corrupts a frame or hangs the bridge.
+     - Playback and input-spy capture are exclusive, and conflicting commands and window accesses return PSLVERR at once.
+     - unit-spy
+   * - R6
+     - High
+     - A running top-16 register needs a five-level merge in one cycle, which fails either the clock or the throughput.
+     - Feed-forward sorter. Each batch is sorted by its own pipelined network, then a pipelined merge tree combines the batches.
+     - unit-sorter, latency check of every crossing in the top tests
+   * - R7
+     - Medium
+     - The latency table did not follow the stage rule, and the first output word moved from T0+27 to about T0+31.
+     - Table rebuilt from the critical branches with the stage rule. Every crossing's latency is measured against 45.
+     - latency check of every crossing in the top tests (28 cycles)
+   * - R8
+     - Medium
+     - The cell estimate ignored the flip-flop and mux cost of every written bit in ASAP7.
+     - Lane frame buffers moved to register-file macros. The estimate is to be replaced by synthesis figures.
+     - not yet covered (no synthesis figures yet)
+   * - R9
+     - Low
+     - RECIP[1] = 65536 needs 17 bits, and the row sum can exceed 16 bits.
+     - RECIP and the row sum are 17 bits in RTL and model.
+     - unit-jet, model-selftest
+   * - R10
+     - Medium
+     - At the orbit wrap the expected crossing number (local minus BCN_OFFSET) goes negative, so every lane fails three crossings of every orbit.
+     - The expected number is taken modulo ORBIT_LENGTH before its low 8 bits are compared.
+     - unit-link_rx, unit-ctrl, top-bcn_offset
+   * - R11
+     - Medium
+     - L1_LATENCY was range-checked only on its own write, so a later POST or ALIGN_LATENCY write lets a window read rows not yet written.
+     - The L1_LATENCY range holds for the largest PRE, POST and ALIGN_LATENCY. Writes outside it return PSLVERR.
+     - unit-readout
+   * - S1
+     - High
+     - An APB reset asserts asynchronously into live core-side bridge logic, so a register or RAM write in progress is cut in half. A core reset does the same to PREADY.
+     - Each reset enters the other domain through dbk_reset_sync and further flops and is used there only as a synchronous clear. An access already issued to the core completes, and its response is discarded.
+     - unit-ctrl, top-resets
+   * - S2
+     - High
+     - Two rules for an orbit marker at the wrong crossing. Under the resynchronizing rule one false marker blinds the trigger for the rest of the orbit and can move the run state.
+     - An unconfirmed marker changes only its error counter. The crossing counter moves only after STROBE_CONFIRM markers at the same new position.
+     - unit-ctrl, top-timing
+   * - S3
+     - Medium
+     - Outputs are labelled with the local crossing number, so with BCN_OFFSET = 3 the data of crossing 100 is labelled 103.
+     - Frames, records and event headers carry the data crossing number and orbit (local minus BCN_OFFSET, modulo ORBIT_LENGTH).
+     - top-bcn_offset, unit-ctrl
+   * - S4
+     - High
+     - At an orbit length such as 3585 two frames in one lane buffer carry the same tag, and an early lane can deliver the newer one without any error flag.
+     - The oldest matching slot is delivered and emptied on delivery.
+     - unit-link_rx
+   * - S5
+     - Medium
+     - The energy used to sort and sum a saturated jet is undefined, so the jet can be sorted first or lost.
+     - The finders substitute 0xFFFF after subtraction and before sorting. HT adds the subtracted value and sets its flag.
+     - unit-jet, unit-esums, top tests against the reference model
