@@ -384,11 +384,12 @@ Sums cover the core towers.
   where C[j] is the sum of the totals of core column j;
 * Ey likewise with SIN[j];
 * HT = sum of E of every jet candidate with E >= HT_THRESHOLD (E before the
-  substitution of 0xFFFF).
+  substitution of 0xFFFF). Empty tiles never count.
 
 ET and HT are clamped to 0 to 0xFFFF and Ex and Ey to -32768 to 32767. The
 flag of a sum is set when it was clamped or a saturated tower contributed
-(for HT, a jet candidate with sat set contributed).
+(for HT, a jet candidate with sat set contributed). Any saturated core tower
+sets the ET, Ex and Ey flags, whatever COS or SIN its column has.
 
 6.8 Objects
 -----------
