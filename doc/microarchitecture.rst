@@ -111,15 +111,97 @@ compare-select levels.
 
 .. table:: Latency budget
 
-   ==============================================  ======
-   Stage                                           Ends
-   ==============================================  ======
-   Calibration of word 8, stream register load     T0+4
-   Row groups and flush group sent                 T0+11
-   Electron/photon batches                         T0+18
-   Pile-up terms of the last rows                  T0+18
-   Jet batches with subtraction                    T0+20
-   Jet sorter                                      T0+26
-   Cluster sorter                                  T0+29
-   First output word                               T0+31
-   ==============================================  ======
+   ==============================================  ======  ========
+   Stage                                           Budget  Measured
+   ==============================================  ======  ========
+   Calibration of word 8, stream register load     T0+4    T0+4
+   Row groups and flush group sent                 T0+11   T0+11
+   Electron/photon batches                         T0+18   T0+16
+   Pile-up terms of the last rows                  T0+18   T0+17
+   Jet batches with subtraction                    T0+20   T0+19
+   Energy sums                                     -       T0+22
+   Cluster sorter                                  T0+29   T0+22
+   Jet sorter                                      T0+26   T0+25
+   First output word                               T0+31   T0+28
+   ==============================================  ======  ========
+
+The measured column was read from the top-level simulation (make top-smoke).
+``dbk_top`` sets OUT_START_DELAY to 23 cycles after ``rows_first``, the
+smallest value that takes the jet list of a crossing inside the formatter's
+window.
+
+5. Output Formatter
+===================
+
+``dbk_out_fmt`` keeps the tag and failed-lane mask of each crossing from
+``rows_first`` in a four-entry queue. A pulse delay line of START_DELAY - 2
+cycles marks the load cycle L, in which the captured jet list, cluster list and
+sums are assembled into the 20-word record register. The record register drives
+``rec_o`` and is read by the word sequencer, which produces words 0 to 7 of all
+four lanes in cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each
+lane is updated by one 64-bit parallel step per word, built at elaboration from
+the bit-serial CRC function. The output words are registered once more, so word
+0 leaves at L + 2.
+
+The timing of one crossing relative to its ``rows_first`` cycle R is given in the
+table below.
+
+.. table:: Output formatter timing
+
+   ==================================  ==========================================
+   Event                               Cycle
+   ==================================  ==========================================
+   Tag and failed-lane mask sampled    R
+   Each result valid, exactly once     R + START_DELAY - 11 to R + START_DELAY - 3
+   Record load (L)                     R + START_DELAY - 2
+   ``rec_valid_o``                     R + START_DELAY - 1
+   Word 0 of the output frame          R + START_DELAY
+   ==================================  ==========================================
+
+The three results of a crossing must therefore arrive within one window of nine
+cycles, and an early branch is delayed upstream. START_DELAY must be at least 3.
+Concurrent assertions check the window of every result.
+
+6. Accept Readout
+=================
+
+6.1 Structure
+-------------
+
+``dbk_readout`` contains the latency buffer (512 x 1280, single port), a copy
+engine, the derandomizer (48 x 1280, single port, three rows per slot), a
+16-entry descriptor queue, the serializer and its register block. Slots are
+allocated and freed in accept order, so slot s is also entry s of the
+descriptor queue.
+
+6.2 Accept and copy
+-------------------
+
+An accept is taken in the cycle of ``acc_valid`` when a slot is free or is freed
+by a last-word handshake in the same cycle. The copy engine then reads rows
+q - L1_LATENCY - PRE to q - L1_LATENCY + POST, one per cycle from the next cycle.
+A record write takes the latency-buffer port first and delays the remaining
+reads by one cycle. Each row read is written into the derandomizer in the
+following cycle, and that write takes the derandomizer port before the
+serializer. Word 0 of the record of crossing t supplies the crossing number,
+orbit and sequence number of the event header. The descriptor is queued with the
+last copy write, at most six cycles after the accept, which is before the next
+accept can arrive.
+
+6.3 Serializer
+--------------
+
+The serializer starts an event when the queue holds a descriptor. It sends the
+two header words, then reads each record of the window into a 20-word segment
+buffer and sends it from a 64-bit output register. The next record is read in
+the cycle in which the last word of the current segment is taken, so one idle
+cycle separates segments and one separates events. The sustained rate with the
+sink always ready is given below.
+
+.. table:: Readout rate
+
+   ==================================  ==========  ===================
+   Case                                Cycles      Measured by
+   ==================================  ==========  ===================
+   62-word event, back to back         66          make unit-readout
+   ==================================  ==========  ===================
