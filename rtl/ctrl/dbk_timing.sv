@@ -82,6 +82,9 @@ module dbk_timing
   logic [  PHASE_W-1:0] strobe_cand_phase_q;
   logic [CONFIRM_W-1:0] strobe_cand_count_q;
   logic [CONFIRM_W-1:0] strobe_cand_count_next;
+  logic                 strobe_cand_here;
+  logic                 strobe_cand_ready_q;
+  logic                 confirm_single_q;
   logic                 strobe_off_phase;
   logic                 strobe_acquire;
   logic                 strobe_confirm;
@@ -89,21 +92,29 @@ module dbk_timing
   logic                 xing_start;
   logic [  ERROR_W-1:0] strobe_errors_q;
 
-  assign strobe_off_phase = strobe_q && phase_locked_q && (phase_q != '0);
-  assign strobe_acquire   = strobe_q && !phase_locked_q;
+  assign strobe_off_phase       = strobe_q && phase_locked_q && (phase_q != '0);
+  assign strobe_acquire         = strobe_q && !phase_locked_q;
 
-  always_comb begin
-    if (strobe_cand_valid_q && (phase_q == strobe_cand_phase_q)) begin
-      strobe_cand_count_next = strobe_cand_count_q + 1'b1;
+  assign strobe_cand_here       = strobe_cand_valid_q && (phase_q == strobe_cand_phase_q);
+  assign strobe_cand_count_next = strobe_cand_here ? strobe_cand_count_q + 1'b1 : CONFIRM_W'(1);
+
+  // Confirmation thresholds are compared a cycle ahead to keep them off the
+  // crossing start path. A candidate count is next used a crossing later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_cand_ready_q <= 1'b0;
+      confirm_single_q    <= 1'b0;
     end else begin
-      strobe_cand_count_next = CONFIRM_W'(1);
+      strobe_cand_ready_q <= (strobe_cand_count_q + 1'b1 >= strobe_confirm_i);
+      confirm_single_q    <= (strobe_confirm_i <= CONFIRM_W'(1));
     end
   end
 
-  assign strobe_confirm = strobe_off_phase && (strobe_cand_count_next >= strobe_confirm_i);
+  assign strobe_confirm = strobe_off_phase
+      && (strobe_cand_here ? strobe_cand_ready_q : confirm_single_q);
   assign strobe_restart = strobe_acquire || strobe_confirm;
-  assign xing_start     = strobe_restart || (phase_locked_q && (phase_q == '0));
-  assign phase_cur      = strobe_restart ? '0 : phase_q;
+  assign xing_start = strobe_restart || (phase_locked_q && (phase_q == '0));
+  assign phase_cur = strobe_restart ? '0 : phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,7 +139,7 @@ module dbk_timing
         strobe_cand_valid_q <= 1'b1;
         strobe_cand_phase_q <= phase_q;
         strobe_cand_count_q <= strobe_cand_count_next;
-      end else if (strobe_cand_valid_q && (phase_q == strobe_cand_phase_q)) begin
+      end else if (strobe_cand_here) begin
         strobe_cand_valid_q <= 1'b0;
       end
     end
@@ -157,28 +168,32 @@ module dbk_timing
   logic [CONFIRM_W-1:0] orbit_cand_count_q;
   logic [CONFIRM_W-1:0] orbit_cand_count_next;
   logic                 orbit_cand_here;
+  logic                 orbit_cand_ready_q;
   logic                 orbit_acquire;
   logic                 orbit_confirm;
   logic                 set_zero;
   logic                 boundary;
   logic [  ERROR_W-1:0] orbit_errors_q;
 
-  assign marker            = xing_start && orbit_q;
-  assign marker_unexpected = marker && orbit_locked_q && (bcn_next_q != '0);
-  assign orbit_cand_here   = orbit_cand_valid_q && (bcn_next_q == orbit_cand_bcn_q);
+  assign marker                = xing_start && orbit_q;
+  assign marker_unexpected     = marker && orbit_locked_q && (bcn_next_q != '0);
+  assign orbit_cand_here       = orbit_cand_valid_q && (bcn_next_q == orbit_cand_bcn_q);
 
-  always_comb begin
-    if (orbit_cand_here) begin
-      orbit_cand_count_next = orbit_cand_count_q + 1'b1;
+  assign orbit_cand_count_next = orbit_cand_here ? orbit_cand_count_q + 1'b1 : CONFIRM_W'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orbit_cand_ready_q <= 1'b0;
     end else begin
-      orbit_cand_count_next = CONFIRM_W'(1);
+      orbit_cand_ready_q <= (orbit_cand_count_q + 1'b1 >= strobe_confirm_i);
     end
   end
 
   assign orbit_acquire = marker && !orbit_locked_q;
-  assign orbit_confirm = marker_unexpected && (orbit_cand_count_next >= strobe_confirm_i);
-  assign set_zero      = orbit_acquire || orbit_confirm;
-  assign boundary      = xing_start && (set_zero || wrap_pending_q);
+  assign orbit_confirm = marker_unexpected
+      && (orbit_cand_here ? orbit_cand_ready_q : confirm_single_q);
+  assign set_zero = orbit_acquire || orbit_confirm;
+  assign boundary = xing_start && (set_zero || wrap_pending_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,18 +307,33 @@ module dbk_timing
   // --------------------------------------------------------------------------
   // Accepts and event counter
   // --------------------------------------------------------------------------
+  // The count of a crossing is added one cycle later, so the accept decision
+  // never feeds the adder. A crossing in the next cycle reads the sum.
   logic [EVENT_W-1:0] event_q;
+  logic [EVENT_W-1:0] event_base_q;
+  logic               event_pending_q;
+  logic               accept_q;
+  logic [EVENT_W-1:0] event_cur;
   logic [EVENT_W-1:0] event_base;
   logic               accept;
 
-  assign event_base = ecr_q ? '0 : event_q;
+  assign event_cur  = event_pending_q ? event_base_q + EVENT_W'(accept_q) : event_q;
+  assign event_base = ecr_q ? '0 : event_cur;
   assign accept     = xing_start && l1a_q && accept_enable_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_q <= '0;
-    end else if (xing_start) begin
-      event_q <= accept ? event_base + 1'b1 : event_base;
+      event_q         <= '0;
+      event_base_q    <= '0;
+      event_pending_q <= 1'b0;
+      accept_q        <= 1'b0;
+    end else begin
+      event_q         <= event_cur;
+      event_pending_q <= xing_start;
+      if (xing_start) begin
+        event_base_q <= event_base;
+        accept_q     <= accept;
+      end
     end
   end
 
@@ -321,7 +351,7 @@ module dbk_timing
   assign orbit_locked_o  = orbit_locked_q;
   assign bcn_o           = bcn_q;
   assign orbit_count_o   = orbit_count_q;
-  assign event_count_o   = event_q;
+  assign event_count_o   = event_cur;
   assign strobe_errors_o = strobe_errors_q;
   assign orbit_errors_o  = orbit_errors_q;
 
@@ -331,7 +361,10 @@ module dbk_timing
   `DBK_ASSERT(timing_phase_in_range_a, phase_q <= LAST_PHASE, clk_i, rst_ni)
   `DBK_ASSERT(timing_orbit_inc_tracks_a, orbit_inc_q == orbit_count_q + 1'b1, clk_i, rst_ni)
   `DBK_ASSERT(timing_orbit_dec_tracks_a, orbit_dec_q == orbit_count_q - 1'b1, clk_i, rst_ni)
-  `DBK_ASSERT(timing_bcn_below_length_a, xing_start && (orbit_length_i == $past(orbit_length_i)
+  // A new ORBIT_LENGTH reaches the next BCN three cycles after the write
+  `DBK_ASSERT(timing_bcn_below_length_a, xing_start && (orbit_length_i == $past(orbit_length_i, 1)
+                                         ) && (orbit_length_i == $past(orbit_length_i, 2)
+                                         ) && (orbit_length_i == $past(orbit_length_i, 3)
                                          ) |-> bcn_cur <= last_bcn_q, clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(timing_start_known_a, xing_start_o, clk_i, rst_ni)
 

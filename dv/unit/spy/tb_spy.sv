@@ -135,6 +135,7 @@ module tb_spy;
   // Stimulus: phase, aligned words, output words
   // --------------------------------------------------------------------------
   bit align_on = 1'b1;
+  bit manual_align = 1'b0;
   bit out_on = 1'b1;
   bit accept_next = 1'b0;
   longint accept_cycles[$];
@@ -143,6 +144,7 @@ module tb_spy;
   always @(posedge clk) begin
     longint n;
     int     a;
+    int     k;
     int     o;
     cycle <= cycle + 1;
     n = cycle + 1;
@@ -162,25 +164,23 @@ module tb_spy;
     end
 
     a = int'((n - ALIGN_PHASE) % CROSSING_CYCLES);
-    align_valid <= align_on && n >= ALIGN_PHASE;
-    align_word <= WORD_IDX_W'(a);
-    align_last <= align_on && n >= ALIGN_PHASE && a == WORDS_PER_FRAME - 1;
-    align_data <= in_row(int'((n - ALIGN_PHASE) / CROSSING_CYCLES), a);
-    align_fail <= (a == WORDS_PER_FRAME - 1 && in_failed(
-        int'((n - ALIGN_PHASE) / CROSSING_CYCLES)
-    )) ? lane_mask_t'(1) << (n % NUM_LANES) : '0;
-    align_tag <= '{bcn: BCN_W'(in_bcn(int'((n - ALIGN_PHASE) / CROSSING_CYCLES))), default: '0};
+    k = int'((n - ALIGN_PHASE) / CROSSING_CYCLES);
+    if (!manual_align) begin
+      align_valid <= align_on && n >= ALIGN_PHASE;
+      align_word <= WORD_IDX_W'(a);
+      align_last <= align_on && n >= ALIGN_PHASE && a == WORDS_PER_FRAME - 1;
+      align_data <= in_row(k, a);
+      align_fail <= (a == WORDS_PER_FRAME - 1 && in_failed(
+          k
+      )) ? lane_mask_t'(1) << (n % NUM_LANES) : '0;
+      align_tag <= '{bcn: BCN_W'(in_bcn(k)), default: '0};
+    end
 
     o = int'((n - OUT_PHASE) % CROSSING_CYCLES);
     out_valid <= out_on && n >= OUT_PHASE;
     out_first <= out_on && n >= OUT_PHASE && o == 0;
     out_data  <= out_row(int'((n - OUT_PHASE) / CROSSING_CYCLES), o);
   end
-
-  function automatic int align_crossing_of_word0_after(input longint n);
-    // first crossing whose word 0 is in a cycle after n
-    return int'((n - ALIGN_PHASE) / CROSSING_CYCLES) + 1;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Register bus master
@@ -574,6 +574,66 @@ module tb_spy;
     check(pb_slots >= 38, $sformatf("only %0d playback slots checked", pb_slots));
   endtask
 
+  // Words 0 to count-1 of one crossing, as the aligner sends them
+  task automatic send_crossing(input int crossing, input int count);
+    for (int w = 0; w < count; w++) begin
+      @(posedge clk);
+      align_valid <= 1'b1;
+      align_word  <= WORD_IDX_W'(w);
+      align_last  <= (w == WORDS_PER_FRAME - 1);
+      align_data  <= in_row(crossing, w);
+      align_fail  <= '0;
+      align_tag   <= '{bcn: BCN_W'(in_bcn(crossing)), default: '0};
+    end
+  endtask
+
+  task automatic align_idle(input int cycles);
+    @(posedge clk);
+    align_valid <= 1'b0;
+    align_last  <= 1'b0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // A crossing that starts early cuts the word sequence of the one before
+  task automatic test_restarted_crossing();
+    logic [31:0] data;
+    $display("-- input spy with a restarted word sequence");
+    @(posedge clk);
+    manual_align = 1;
+    align_idle(3);
+    write_ok(IN_SPY_CONFIG_ADDR, 32'h0000_0020);
+    fork
+      write_ok(SPY_CONTROL_ADDR, 32'h3);
+      begin
+        repeat (4) @(posedge clk);
+        send_crossing(50000, 5);
+        send_crossing(50001, WORDS_PER_FRAME);
+        send_crossing(50002, WORDS_PER_FRAME);
+        align_idle(4);
+        send_crossing(50003, WORDS_PER_FRAME);
+        align_idle(4);
+        send_crossing(50004, WORDS_PER_FRAME);
+        align_idle(4);
+      end
+    join
+    bus(1'b0, SPY_STATUS_ADDR, '0);
+    check(!bus_rdata[0] && bus_rdata[1] && bus_rdata[19:16] == 0, $sformatf(
+          "SPY_STATUS %08h after a restarted crossing", bus_rdata));
+    for (int e = 0; e < 3; e++) begin
+      for (int w = 0; w < WORDS_PER_FRAME; w++) begin
+        model_in[e*WORDS_PER_FRAME+w] = in_row(50001 + e, w);
+        known_in[e*WORDS_PER_FRAME+w] = 1;
+        read_expect(in_addr(e * WORDS_PER_FRAME + w, 0), model_in[e*WORDS_PER_FRAME+w][31:0]);
+        read_expect(in_addr(e * WORDS_PER_FRAME + w, IN_BUS_WORDS - 1),
+                    model_in[e*WORDS_PER_FRAME+w][IN_WIDTH-1-:32]);
+      end
+    end
+    data = in_row(50004, 0) [31:0];
+    bus(1'b0, in_addr(3 * WORDS_PER_FRAME, 0), '0);
+    check(bus_rdata != data, "crossing after the last post-trigger one recorded");
+    manual_align = 0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -625,6 +685,7 @@ module tb_spy;
     test_window_writes();
     test_playback();
     test_conflicts();
+    test_restarted_crossing();
 
     $display("checks %0d, playback words %0d, errors %0d", checks, pb_words, errors);
     if (errors == 0) $display("TEST PASSED");
