@@ -291,8 +291,9 @@ class Checker:
                   f"{readout.events_compared} events, {readout.records_compared} records compared")
             for reason, count in sorted(readout.records_skipped.items()):
                 print(f"  record not compared {count:6d}  {reason}")
-            if readout.lost_at_reset:
-                print(f"  accepts in flight at a core reset {readout.lost_at_reset}")
+            if readout.lost_at_reset or readout.cut_at_reset:
+                print(f"  accepts in flight at a core reset {readout.lost_at_reset}, events cut "
+                      f"by it {readout.cut_at_reset}")
             print(f"apb        {timeline.apb_checked} transfers checked, "
                   f"{timeline.apb_unchecked} not predicted (spy window or run state unknown), "
                   f"{len(timeline.apb_mismatches)} mismatches")
@@ -320,7 +321,7 @@ class Checker:
                 if independent.worst is not None:
                     margin, name, crossing, got, want, scalar, limit = independent.worst
                     print(f"accuracy   {independent.accuracy_crossings} crossings, "
-                          f"{independent.accuracy_skipped} flagged and skipped, worst {name} "
+                          f"{independent.accuracy_skipped} clamped and skipped, worst {name} "
                           f"seen {got} float64 {want:.3f} ET {scalar:.0f} limit {limit:.3f} "
                           f"({margin:.1%} of the allowance) at {describe(crossing)}")
                 if (meta.get("accuracy") == "1" or meta.get("test") == "accuracy") and \

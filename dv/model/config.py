@@ -240,6 +240,8 @@ class RegisterFile:
         kind, key = decode(self.build, addr)
         if kind == "id":
             return ID_VALUE
+        if kind in ("control", "spy_control"):
+            return 0
         if kind == "control_rw":
             return self.control[key]
         if kind == "scalar":

@@ -153,7 +153,7 @@ class CounterCheck:
     def status(self, epoch, timeline, transfer):
         low = transfer.setup
         high = transfer.cycle + SLACK
-        for start, end, _ in timeline.uncertain_accepts:
+        for start, end in timeline.uncertain_states:
             if start <= high and end >= low:
                 self.skipped += 1
                 return

@@ -264,7 +264,7 @@ class Generator:
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Write the logs of a synthetic run.")
     parser.add_argument("outdir")
     parser.add_argument("--name", default="model_loopback")
     parser.add_argument("--seed", type=int, default=1)

@@ -172,10 +172,12 @@ class IndependentCheck:
     # ------------------------------------------------------------------------
     def accuracy(self, crossing, result, frame):
         build = self.build
-        slots = frame_slots(frame)
-        if slots[34] & 0xC:
+        # A clamped sum has no float64 counterpart, and its value is compared bit-exactly
+        sums = result.sums
+        if not (-32768 <= sums.ex_full <= 32767 and -32768 <= sums.ey_full <= 32767):
             self.accuracy_skipped += 1
             return
+        slots = frame_slots(frame)
         rows = slice(HALO, HALO + build.core_eta)
         cols = slice(HALO, HALO + build.core_phi)
         total = (result.em + result.had)[rows, cols].astype(np.float64)

@@ -37,6 +37,7 @@ class ReadoutCheck:
         self.records_compared = 0
         self.records_skipped = {}
         self.lost_at_reset = 0
+        self.cut_at_reset = 0
         self.optional = 0
         self.optional_taken = 0
         self.drop_cycles = {}
@@ -51,17 +52,19 @@ class ReadoutCheck:
         self.records_skipped[reason] = self.records_skipped.get(reason, 0) + 1
 
     def run(self, epochs, ro_words):
-        events, partial = split_events(ro_words)
-        if partial:
-            self.fail(None, "readout", "TLAST", f"{len(partial)} words after the last event")
-        unplaced = list(events)
+        placed = 0
         for epoch in epochs:
-            mine = [e for e in events if epoch.release <= e[0][0] < epoch.stop]
-            for event in mine:
-                unplaced.remove(event)
-            self.run_epoch(epoch, mine)
-        for event in unplaced:
-            self.fail(None, f"event at cycle {event[0][0]}", "no event", "event outside a reset epoch")
+            words = [w for w in ro_words if epoch.release <= w[0] < epoch.stop]
+            placed += len(words)
+            events, partial = split_events(words)
+            if partial and epoch.stop_is_reset:
+                self.cut_at_reset += 1
+            elif partial:
+                self.fail(None, "readout", "TLAST", f"{len(partial)} words after the last event")
+            self.run_epoch(epoch, events)
+        if placed != len(ro_words):
+            self.fail(None, "readout", "no word", f"{len(ro_words) - placed} words while the "
+                      "core is in reset")
 
     # ------------------------------------------------------------------------
     # One core reset epoch

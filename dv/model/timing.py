@@ -75,6 +75,7 @@ class Timeline:
         self.apb_checked = 0
         self.apb_unchecked = 0
         self.uncertain_accepts = []
+        self.uncertain_states = []
         self.epochs = []
         self.notes = []
         self.strobe_errors = 0
@@ -199,7 +200,7 @@ class Timeline:
                         marker_count = 1
                     marker_candidate = index
                     confirmed = marker_count >= regs.strobe_confirm
-                    self.error_events.append((epoch.number, "orbit", cycle, not confirmed))
+                    self.error_events.append((epoch.number, "orbit", cycle, True))
                     if confirmed:
                         bcn = 0
                         boundary = True
@@ -236,7 +237,7 @@ class Timeline:
                     phase_count = 1
                 phase_candidate = strobe
                 confirmed = phase_count >= regs.strobe_confirm
-                self.error_events.append((epoch.number, "strobe", strobe, not confirmed))
+                self.error_events.append((epoch.number, "strobe", strobe, True))
                 if confirmed:
                     epoch.exclusions.append((strobe - INFLIGHT_CYCLES, strobe + CROSSING_CYCLES,
                                              RULE_PHASE))
@@ -386,20 +387,22 @@ class Timeline:
             self.failures.append(f"PLAYBACK enabled in cycle {high}: playback is not modelled")
         if kind == "control" and transfer.addr & ~3 == CONTROL_ADDR:
             bits = transfer.data & strobe_mask(transfer.strb)
+            orbit_cycles = CROSSING_CYCLES * self.regs.orbit_length
             if bits & 1:
                 self.set_state(high, RUN_STARTING)
                 self.copied = False
                 if met:
-                    self.uncertain_accepts.append(
-                        (met[0], met[0] + 2 * CROSSING_CYCLES * self.regs.orbit_length + 9,
-                         "START write met an orbit boundary"))
+                    # RUNNING starts one orbit after the met boundary or two
+                    span = (met[-1] + orbit_cycles, met[-1] + 2 * orbit_cycles - 1,
+                            "START write met an orbit boundary")
+                    self.uncertain_accepts.append(span)
+                    self.uncertain_states.append((met[-1], met[-1] + 2 * orbit_cycles))
             if bits & 2:
                 self.set_state(high, RUN_STOPPING)
                 self.uncertain_accepts.append((low, high, "accept inside the STOP write"))
+                self.uncertain_states.append((low, high))
                 if met:
-                    self.uncertain_accepts.append(
-                        (met[0], met[0] + CROSSING_CYCLES * self.regs.orbit_length + 9,
-                         "STOP write met an orbit boundary"))
+                    self.uncertain_states.append((met[-1], met[-1] + orbit_cycles))
 
     # ------------------------------------------------------------------------
     # Exclusions
