@@ -2,8 +2,6 @@
 // tb_esums.sv : energy sums testbench
 // ============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_esums;
 
   import dbk_pkg::*;
@@ -44,7 +42,7 @@ module tb_esums;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  always #1.389 clk = ~clk;
+  always #1 clk = ~clk;
 
   logic                       rows_valid;
   logic       [  GROUP_W-1:0] rows_group;
@@ -232,8 +230,7 @@ module tb_esums;
     rdata         = '0;
     error         = 1'b0;
     for (int waited = 0; waited < RSP_TIMEOUT; waited++) begin
-      @(posedge clk);
-      #0.1;
+      @(negedge clk);
       if (reg_rsp.ready) begin
         answered = 1'b1;
         rdata    = reg_rsp.rdata;
@@ -523,8 +520,7 @@ module tb_esums;
     );
   endfunction
 
-  always @(posedge clk) begin
-    #0.1;
+  always @(negedge clk) begin
     if (rst_n && sums_valid) begin
       expect_t item;
       sums_seen++;

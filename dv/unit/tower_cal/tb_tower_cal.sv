@@ -2,8 +2,6 @@
 // tb_tower_cal.sv : calibration, assembly and row-group stream testbench
 // ============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_tower_cal;
 
   import dbk_pkg::*;
@@ -30,7 +28,7 @@ module tb_tower_cal;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  always #1.389 clk = ~clk;
+  always #1 clk = ~clk;
 
   logic                          align_valid;
   logic         [WORD_IDX_W-1:0] align_word;
@@ -198,8 +196,7 @@ module tb_tower_cal;
     rdata         = '0;
     error         = 1'b0;
     for (waited = 0; waited < RSP_TIMEOUT; waited++) begin
-      @(posedge clk);
-      #0.1;
+      @(negedge clk);
       if (reg_rsp.ready) begin
         answered = 1'b1;
         rdata    = reg_rsp.rdata;
@@ -342,10 +339,10 @@ module tb_tower_cal;
     lane_word_t [NUM_LANES-1:0] frame[WORDS_PER_FRAME];
     expect_t                    item;
     xing_tag_t                  tag;
-    tag.bcn     = BCN_W'($urandom);
-    tag.orbit   = $urandom;
-    tag.seq     = SEQ_W'($urandom);
-    item.towers = '0;
+    tag.bcn   = BCN_W'($urandom);
+    tag.orbit = $urandom;
+    tag.seq   = SEQ_W'($urandom);
+    for (int eta = 0; eta < ETA; eta++) item.towers[eta] = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (fail_mask[l]) failed_lanes++;
       for (int w = 0; w < WORDS_PER_FRAME; w++) begin
@@ -413,8 +410,7 @@ module tb_tower_cal;
   tower_array_t held;
   logic         held_known = 1'b0;
 
-  always @(posedge clk) begin
-    #0.1;
+  always @(negedge clk) begin
     if (!rst_n) begin
       held_known = 1'b0;
     end else if (tower_valid) begin
@@ -468,8 +464,7 @@ module tb_tower_cal;
   int          next_group = -1;
   int unsigned first_cycle;
 
-  always @(posedge clk) begin
-    #0.1;
+  always @(negedge clk) begin
     if (!rst_n) begin
       next_group = -1;
     end else if (rows_valid) begin
