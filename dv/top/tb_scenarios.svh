@@ -34,28 +34,27 @@ endtask
 task automatic reg_access(bit write, logic [REG_ADDR_W-1:0] addr, logic [31:0] wdata,
                           logic [3:0] strb, output logic [31:0] rdata, output bit err,
                           input bit either = 0);
-  bit          expect_err;
-  bit          done;
-  bit          known;
-  logic [31:0] expected;
+  string        kind;
+  bit           expect_err;
+  bit           done;
+  bit           known;
+  logic  [31:0] expected;
+  kind       = apb.access_name(write);
   expect_err = regs.expect_error(write, addr, wdata, strb, timing.state, core_in_reset);
   known      = !write && regs.expected_read(addr, expected);
   apb.access(write, addr, wdata, strb, rdata, err, done);
   if (!done) begin
-    fail($sformatf("APB %s %05x did not complete", apb.access_name(write), addr));
+    fail($sformatf("APB %s %05x did not complete", kind, addr));
     return;
   end
   if (either) begin
-    note($sformatf(
-         "APB %s %05x across a reset returned PSLVERR %0d", apb.access_name(write), addr, err));
+    note($sformatf("APB %s %05x across a reset returned PSLVERR %0d", kind, addr, err));
     return;
   end
   if (err != expect_err) begin
     fail($sformatf(
          "APB %s %05x data %08x strobes %01x: PSLVERR %0d, expected %0d",
-         apb.access_name(
-             write
-         ),
+         kind,
          addr,
          wdata,
          strb,
@@ -300,6 +299,7 @@ endtask
 // Scenarios
 // ----------------------------------------------------------------------------
 task automatic test_smoke();
+  longint events_before;
   register_checks();
   write_thresholds();
   write_trig(0);
@@ -324,23 +324,43 @@ task automatic test_smoke();
   reg_expect(STROBE_ERRORS_ADDR, 32'd0);
   reg_expect(ORBIT_ERRORS_ADDR, 32'd0);
   stop_run();
+  events_before         = ro.events;
   timing.accept_request = 1;
   wait_crossings(20);
-  if (ro.events != timing.accepts_sent) fail("an accept outside RUNNING produced an event");
+  if (ro.events != events_before) fail("an accept outside RUNNING produced an event");
 endtask
 
 task automatic test_lanes();
+  int crc_lane;
+  int marker_lane;
+  int bcn_lane;
+  int relock_lane;
+  int loss_lane;
   int slip_lane;
+  int disabled_lane;
+
+  // Lane choice needs the default build
+  crc_lane      = 7;
+  marker_lane   = 20;
+  bcn_lane      = 25;
+  relock_lane   = 5;
+  loss_lane     = 9;
+  slip_lane     = 12;
+  disabled_lane = 30;
+  if (NUM_LANES <= disabled_lane) begin
+    fail($sformatf("lanes scenario needs more than %0d lanes", disabled_lane));
+    return;
+  end
+
   phy.random_skews();
-  phy.skew[0] = 0;
-  phy.skew[1] = 16;
-  phy.skew[2] = 16;
-  phy.skew[3] = 0;
-  phy.skew[5] = 16;
-  slip_lane   = 12;
+  phy.skew[0]           = 0;
+  phy.skew[1]           = 16;
+  phy.skew[2]           = 16;
+  phy.skew[3]           = 0;
+  phy.skew[relock_lane] = 16;
   if (phy.skew[slip_lane] > 12) phy.skew[slip_lane] = 12;
   reg_write(ALIGN_LATENCY_ADDR, 32'd32);
-  reg_write(LANE_ENABLE0_ADDR, ~(32'd1 << 30));
+  reg_write(LANE_ENABLE0_ADDR, ~(32'd1 << disabled_lane));
   write_thresholds();
   write_trig(0);
   start_crossings(64);
@@ -348,41 +368,49 @@ task automatic test_lanes();
   check_lanes_locked();
 
   // Single errors on a locked lane
-  phy.crc_faults[7]     = 1;
-  phy.marker_faults[20] = 1;
-  phy.bcn_faults[25]    = 1;
+  phy.crc_faults[crc_lane]       = 1;
+  phy.marker_faults[marker_lane] = 1;
+  phy.bcn_faults[bcn_lane]       = 1;
   wait_crossings(20);
 
   // Relock after LOCK_BAD bad frames, lane loss, slip
-  phy.crc_faults[5]         = 3;
-  phy.loss_frames[9]        = 4;
-  phy.slip_words[slip_lane] = 3;
+  phy.crc_faults[relock_lane] = 3;
+  phy.loss_frames[loss_lane]  = 4;
+  phy.slip_words[slip_lane]   = 3;
   wait_crossings(80);
 
   check_lanes_locked();
-  reg_expect(lane_reg(7, LANE_CRC_OFS), 32'd1);
-  reg_expect(lane_reg(7, LANE_MARKER_OFS), 32'd0);
-  reg_expect(lane_reg(20, LANE_MARKER_OFS), 32'd1);
-  reg_expect(lane_reg(20, LANE_CRC_OFS), 32'd0);
+  reg_expect(lane_reg(crc_lane, LANE_CRC_OFS), 32'd1);
+  reg_expect(lane_reg(crc_lane, LANE_MARKER_OFS), 32'd0);
+  reg_expect(lane_reg(marker_lane, LANE_MARKER_OFS), 32'd1);
+  reg_expect(lane_reg(marker_lane, LANE_CRC_OFS), 32'd0);
   for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4) begin
-    reg_expect(lane_reg(30, REG_ADDR_W'(offset)), 32'd0);
+    reg_expect(lane_reg(disabled_lane, REG_ADDR_W'(offset)), 32'd0);
   end
+
   // Bad frames that complete before the read of an earlier crossing turn it unlocked, so only
-  // the first CRC error of lane 5 is certain even at skew 16.
-  lane_counter_at_least(5, LANE_CRC_OFS, 1);
-  lane_counter_at_least(5, LANE_UNLOCKED_OFS, 1);
-  if (gt.fail_frames[5] < 3)
-    fail($sformatf("lane 5 failed in %0d frames, expected at least 3", gt.fail_frames[5]));
-  lane_counter_at_least(9, LANE_BCN_OFS, 1);
-  lane_counter_at_least(25, LANE_BCN_OFS, 1);
+  // the first CRC error of the relocking lane is certain even at skew 16.
+  lane_counter_at_least(relock_lane, LANE_CRC_OFS, 1);
+  lane_counter_at_least(relock_lane, LANE_UNLOCKED_OFS, 1);
+  if (gt.fail_frames[relock_lane] < 3) begin
+    fail($sformatf(
+         "lane %0d failed in %0d frames, expected at least 3",
+         relock_lane,
+         gt.fail_frames[relock_lane]
+         ));
+  end
+  lane_counter_at_least(loss_lane, LANE_BCN_OFS, 1);
+  lane_counter_at_least(bcn_lane, LANE_BCN_OFS, 1);
+
   for (int lane = 0; lane < NUM_LANES; lane++) begin
-    if (lane inside {5, 7, 9, 20, 25, 30, slip_lane}) begin
+    if (lane inside {crc_lane, marker_lane, bcn_lane, relock_lane, loss_lane, slip_lane,
+                     disabled_lane}) begin
       if (gt.fail_frames[lane] == 0) fail($sformatf("lane %0d never flagged failed", lane));
     end else if (gt.fail_frames[lane] != 0) begin
       fail($sformatf("lane %0d flagged failed in %0d frames", lane, gt.fail_frames[lane]));
     end
   end
-  if (gt.last_mask != (lane_mask_t'(1) << 30)) begin
+  if (gt.last_mask != (lane_mask_t'(1) << disabled_lane)) begin
     fail($sformatf("failed-lane mask %09x after recovery", gt.last_mask));
   end
   stop_run();

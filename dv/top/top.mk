@@ -9,7 +9,7 @@ TOP_SOURCES    := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) \
 
 TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log tb.log sim.log
 TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small
-TOP_TESTS      := $(addprefix top-,$(TOP_TEST_NAMES))
+TOP_TESTS      := $(addprefix top-,$(TOP_TEST_NAMES)) model-selftest
 
 # ----------------------------------------------------------------------------
 # Build configurations
@@ -22,6 +22,10 @@ TOP_CONFIG_small    := small
 TOP_ARGS_timing     := +pclk_same
 
 .PHONY: top-build $(TOP_TESTS)
+
+# Self-test of the reference model on generated logs
+model-selftest:
+	$(PYTHON) dv/model/selftest.py
 
 top-build: $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
 
