@@ -31,7 +31,7 @@ def main():
     out.write("    case (count)\n")
     for count in range(MAX_TOWERS + 1):
         label = f"{INDEX_W}'d{count}"
-        out.write(f"      {label:<6}: recip = RECIP_W'({recip(count)});\n")
+        out.write(f"      {label}: recip = RECIP_W'({recip(count)});\n")
     out.write("      default: recip = '0;\n")
     out.write("    endcase\n")
     out.write("  endfunction\n\n")

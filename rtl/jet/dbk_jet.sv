@@ -7,29 +7,29 @@ module dbk_jet
   import dbk_reg_pkg::*;
   import dbk_jet_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Row-group stream
-    input  logic                                           rows_valid_i,
-    input  logic       [GROUP_W-1:0]                       rows_group_i,
-    input  logic                                           rows_first_i,
-    input  logic                                           rows_flush_i,
-    input  row_group_t                                     rows_i,
+    input logic                     rows_valid_i,
+    input logic       [GROUP_W-1:0] rows_group_i,
+    input logic                     rows_first_i,
+    input logic                     rows_flush_i,
+    input row_group_t               rows_i,
 
     // Pile-up terms of the seed rows
-    input  logic                                           pu_valid_i,
-    input  logic       [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu_i,
+    input logic                                     pu_valid_i,
+    input logic [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu_i,
 
     // Register bus
-    input  logic                                           cfg_commit_i,
-    input  reg_req_t                                       reg_req_i,
-    output reg_rsp_t                                       reg_rsp_o,
+    input  logic     cfg_commit_i,
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
 
     // Candidate batches
-    output logic                                           jet_valid_o,
-    output logic                                           jet_first_o,
-    output jet_cand_t  [JET_BATCH-1:0]                     jet_cand_o
+    output logic                      jet_valid_o,
+    output logic                      jet_first_o,
+    output jet_cand_t [JET_BATCH-1:0] jet_cand_o
 );
 
   `include "dbk_assert.svh"
@@ -44,12 +44,12 @@ module dbk_jet
   localparam int WORD_LSB      = $clog2(REG_BYTES);
   // verilog_format: on
 
-  logic                   reg_in_range;
-  logic                   reg_hit;
-  logic [THRESHOLD_W-1:0] reg_merged;
-  logic [THRESHOLD_W-1:0] threshold_shadow_q;
-  logic [THRESHOLD_W-1:0] threshold_active_q;
-  reg_rsp_t               reg_rsp_q;
+  logic                       reg_in_range;
+  logic                       reg_hit;
+  logic     [THRESHOLD_W-1:0] reg_merged;
+  logic     [THRESHOLD_W-1:0] threshold_shadow_q;
+  logic     [THRESHOLD_W-1:0] threshold_active_q;
+  reg_rsp_t                   reg_rsp_q;
 
   assign reg_in_range = reg_req_i.addr[REG_ADDR_W-1:RANGE_LSB]
                      == JET_SEED_THRESHOLD_ADDR[REG_ADDR_W-1:RANGE_LSB];
@@ -105,9 +105,9 @@ module dbk_jet
   // crossing on consecutive cycles and every consumer reads a fixed tap.
   // The 7x7 window leaves the outer row and columns of the oldest tap unread.
   /* verilator lint_off UNUSEDSIGNAL */
-  total_group_t totals_q[TOTAL_TAPS];
+  total_group_t [TOTAL_TAPS-1:0] totals_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         first_q;
+  logic                          first_q;
 
   always_ff @(posedge clk_i) begin
     totals_q[0] <= arriving;
@@ -127,8 +127,8 @@ module dbk_jet
   // ==========================================================================
   // Seed test
   // ==========================================================================
-  total_row_t                              above_row;
-  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] seeds;
+  total_row_t                                    above_row;
+  logic       [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] seeds;
 
   // Rows before group 0 read as zero.
   assign above_row = first_q ? '0 : totals_q[1][ROWS_PER_GROUP-1];
@@ -146,9 +146,11 @@ module dbk_jet
   // ==========================================================================
   // Window sums
   // ==========================================================================
-  total_row_t [WINDOW_HI:WINDOW_LO]                       sum_frame;
-  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][JET_SUM_W-1:0] jet_sums;
-  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                jet_sats;
+  // The sums read older taps than the seed test, so that both reach the
+  // tile select in the same cycle.
+  total_row_t [WINDOW_HI:WINDOW_LO]                              sum_frame;
+  logic       [ ROWS_PER_GROUP-1:0][CORE_PHI-1:0][JET_SUM_W-1:0] jet_sums;
+  logic       [ ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                jet_sats;
 
   always_comb begin
     for (int f = WINDOW_LO; f <= WINDOW_HI; f++) begin
@@ -168,7 +170,7 @@ module dbk_jet
   // Batch control
   // ==========================================================================
   batch_ctl_t ctl_in;
-  batch_ctl_t ctl_q[JET_STAGES];
+  batch_ctl_t [JET_STAGES-1:0] ctl_q;
 
   always_comb begin
     ctl_in          = '0;
@@ -195,8 +197,8 @@ module dbk_jet
   // ==========================================================================
   localparam int PICK_STAGE = SEED_STAGES - 1;
 
-  tile_pick_t pick_d[JET_BATCH];
-  tile_pick_t pick_q[JET_BATCH];
+  tile_pick_t [JET_BATCH-1:0] pick_d;
+  tile_pick_t [JET_BATCH-1:0] pick_q;
 
   // At most one seed per tile, so the select is a one-hot AND-OR.
   always_comb begin
@@ -228,27 +230,29 @@ module dbk_jet
   // ==========================================================================
   localparam int OUT_STAGE = JET_STAGES - 1;
 
+  logic      [OBJ_ETA_W-1:0] row_base;
   jet_cand_t [JET_BATCH-1:0] cand_d;
   jet_cand_t [JET_BATCH-1:0] cand_q;
 
+  assign row_base = OBJ_ETA_W'(JET_TILE * ctl_q[PICK_STAGE+1].tile_row);
+
   always_comb begin
     for (int t = 0; t < JET_BATCH; t++) begin
-      logic signed [DIFF_W-1:0] diff;
+      logic signed [   DIFF_W-1:0] diff;
       logic        [JET_SUM_W-1:0] energy;
       logic                        over;
 
-      diff   = signed'(DIFF_W'(pick_q[t].sum)) - signed'(DIFF_W'(pick_q[t].pu));
+      diff = signed'(DIFF_W'(pick_q[t].sum)) - signed'(DIFF_W'(pick_q[t].pu));
       energy = (diff < 0) ? '0 : JET_SUM_W'(diff);
-      over   = energy > JET_SUM_W'(OBJ_ET_MAX);
+      over = energy > JET_SUM_W'(OBJ_ET_MAX);
 
-      cand_d[t]            = '0;
-      cand_d[t].et_sub     = energy;
-      cand_d[t].obj.valid  = 1'b1;
-      cand_d[t].obj.sat    = pick_q[t].sat || over;
-      cand_d[t].obj.et     = (pick_q[t].sat || over) ? OBJ_ET_MAX : energy[OBJ_ET_W-1:0];
-      cand_d[t].obj.eta    = OBJ_ETA_W'(JET_TILE * ctl_q[PICK_STAGE+1].tile_row)
-                           + OBJ_ETA_W'(pick_q[t].row);
-      cand_d[t].obj.phi    = OBJ_PHI_W'(JET_TILE * t) + OBJ_PHI_W'(pick_q[t].col);
+      cand_d[t] = '0;
+      cand_d[t].et_sub = energy;
+      cand_d[t].obj.valid = 1'b1;
+      cand_d[t].obj.sat = pick_q[t].sat || over;
+      cand_d[t].obj.et = (pick_q[t].sat || over) ? OBJ_ET_MAX : energy[OBJ_ET_W-1:0];
+      cand_d[t].obj.eta = row_base + OBJ_ETA_W'(pick_q[t].row);
+      cand_d[t].obj.phi = OBJ_PHI_W'(JET_TILE * t) + OBJ_PHI_W'(pick_q[t].col);
       if (!(ctl_q[PICK_STAGE+1].valid && pick_q[t].hit)) begin
         cand_d[t] = '0;
       end
@@ -266,17 +270,21 @@ module dbk_jet
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `DBK_ASSERT(first_is_group_zero_a,
-              rows_valid_i && rows_first_i |-> rows_group_i == '0, clk_i, rst_ni)
-  `DBK_ASSERT(group_zero_is_first_a,
-              rows_valid_i && rows_group_i == '0 |-> rows_first_i, clk_i, rst_ni)
+  logic [GROUP_W-1:0] next_group;
+
+  assign next_group = rows_group_i + 1'b1;
+
+  `DBK_ASSERT(first_is_group_zero_a, rows_valid_i && rows_first_i |-> rows_group_i == '0, clk_i,
+              rst_ni)
+  `DBK_ASSERT(group_zero_is_first_a, rows_valid_i && rows_group_i == '0 |-> rows_first_i, clk_i,
+              rst_ni)
   `DBK_ASSERT(flush_is_last_zero_group_a,
               rows_valid_i && rows_flush_i |-> rows_group_i == GROUP_W'(NUM_GROUPS) && rows_i == '0,
               clk_i, rst_ni)
   `DBK_ASSERT(last_group_is_flush_a,
               rows_valid_i && rows_group_i == GROUP_W'(NUM_GROUPS) |-> rows_flush_i, clk_i, rst_ni)
   `DBK_ASSERT(groups_back_to_back_a,
-              rows_valid_i && !rows_flush_i |=> rows_valid_i && rows_group_i == $past(rows_group_i) + 1'b1,
+              rows_valid_i && !rows_flush_i |=> rows_valid_i && rows_group_i == $past(next_group),
               clk_i, rst_ni)
   `DBK_ASSERT(pu_aligned_a, ctl_q[PICK_STAGE].valid |-> pu_valid_i, clk_i, rst_ni)
   `DBK_ASSERT(reg_rsp_after_req_a, reg_rsp_o.ready |-> $past(reg_req_i.valid), clk_i, rst_ni)

@@ -56,7 +56,6 @@ package dbk_jet_pkg;
   localparam int SUM_TAP           = SEED_STAGES - SUM_STAGES;
   localparam int TOTAL_TAPS        = SUM_TAP + FRAME_GROUPS;
   localparam int JET_STAGES        = SEED_STAGES + 2;
-  localparam int PU_LEAD           = SEED_LAG_GROUPS + SEED_STAGES;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -70,7 +69,8 @@ package dbk_jet_pkg;
   typedef total_t [PHI-1:0] total_row_t;
   typedef total_row_t [ROWS_PER_GROUP-1:0] total_group_t;
 
-  // Larger key wins, so the ranks are inverted frame row and column.
+  // Larger key wins. Frame row and column order positions as the raster
+  // index does, so their inverses break ties towards the smaller index.
   typedef struct packed {
     logic [SEED_SUM_W-1:0] sum;
     logic [FRAME_W-1:0]    row_rank;
@@ -96,9 +96,8 @@ package dbk_jet_pkg;
     key_max = (a > b) ? a : b;
   endfunction
 
-  function automatic seed_key_t make_key(input logic [SEED_SUM_W-1:0] sum,
-                                         input logic [FRAME_W-1:0] row,
-                                         input logic [PHI_W-1:0] col);
+  function automatic seed_key_t make_key(
+      input logic [SEED_SUM_W-1:0] sum, input logic [FRAME_W-1:0] row, input logic [PHI_W-1:0] col);
     make_key.sum      = sum;
     make_key.row_rank = ~row;
     make_key.col_rank = ~col;

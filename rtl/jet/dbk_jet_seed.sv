@@ -6,12 +6,12 @@ module dbk_jet_seed
   import dbk_pkg::*;
   import dbk_jet_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  total_group_t                                  totals_i,
-    input  total_row_t                                    above_i,
-    input  tower_row_t                                    below_i,
-    input  logic         [SEED_SUM_W-1:0]                 threshold_i,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  total_group_t                                    totals_i,
+    input  total_row_t                                      above_i,
+    input  tower_row_t                                      below_i,
+    input  logic         [    SEED_SUM_W-1:0]               threshold_i,
     output logic         [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] seed_o
 );
 
@@ -20,8 +20,8 @@ module dbk_jet_seed
   // ==========================================================================
   // Vertical 3-sums
   // ==========================================================================
-  logic [V3_W-1:0] v3_d[ROWS_PER_GROUP][PHI];
-  logic [V3_W-1:0] v3_q[ROWS_PER_GROUP][PHI];
+  logic [ROWS_PER_GROUP-1:0][PHI-1:0][V3_W-1:0] v3_d;
+  logic [ROWS_PER_GROUP-1:0][PHI-1:0][V3_W-1:0] v3_q;
 
   // The row below the block comes straight from the stream, so its two
   // layers enter the carry-save tree instead of a separate total adder.
@@ -49,8 +49,8 @@ module dbk_jet_seed
   // ==========================================================================
   // 3x3 sums and the frame of three blocks
   // ==========================================================================
-  logic [SEED_SUM_W-1:0] s3_d    [ROWS_PER_GROUP][COL_LO:COL_HI];
-  logic [SEED_SUM_W-1:0] frame_q [WINDOW_LO:FRAME_ROWS-1][COL_LO:COL_HI];
+  logic [ROWS_PER_GROUP-1:0][COL_HI:COL_LO][SEED_SUM_W-1:0] s3_d;
+  logic [FRAME_ROWS-1:WINDOW_LO][COL_HI:COL_LO][SEED_SUM_W-1:0] frame_q;
 
   always_comb begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
@@ -83,19 +83,25 @@ module dbk_jet_seed
   localparam int SPAN_HI = WINDOW_HI - SPAN + 1;
   // verilog_format: on
 
-  seed_key_t span_d   [SPAN_LO:SPAN_HI][COL_LO:COL_HI];
-  seed_key_t span_q   [SPAN_LO:SPAN_HI][COL_LO:COL_HI];
-  seed_key_t column_d [ROWS_PER_GROUP][COL_LO:COL_HI];
-  seed_key_t column_q [ROWS_PER_GROUP][COL_LO:COL_HI];
+  seed_key_t [WINDOW_HI:WINDOW_LO][COL_HI:COL_LO] frame_key;
+  seed_key_t [SPAN_HI:SPAN_LO][COL_HI:COL_LO] span_d;
+  seed_key_t [SPAN_HI:SPAN_LO][COL_HI:COL_LO] span_q;
+  seed_key_t [ROWS_PER_GROUP-1:0][COL_HI:COL_LO] column_d;
+  seed_key_t [ROWS_PER_GROUP-1:0][COL_HI:COL_LO] column_q;
+
+  always_comb begin
+    for (int f = WINDOW_LO; f <= WINDOW_HI; f++) begin
+      for (int c = COL_LO; c <= COL_HI; c++) begin
+        frame_key[f][c] = make_key(frame_q[f][c], FRAME_W'(f), PHI_W'(c));
+      end
+    end
+  end
 
   always_comb begin
     for (int j = SPAN_LO; j <= SPAN_HI; j++) begin
       for (int c = COL_LO; c <= COL_HI; c++) begin
-        span_d[j][c] = key_max(
-            key_max(make_key(frame_q[j][c], FRAME_W'(j), PHI_W'(c)),
-                    make_key(frame_q[j+1][c], FRAME_W'(j + 1), PHI_W'(c))),
-            key_max(make_key(frame_q[j+2][c], FRAME_W'(j + 2), PHI_W'(c)),
-                    make_key(frame_q[j+3][c], FRAME_W'(j + 3), PHI_W'(c))));
+        span_d[j][c] = key_max(key_max(frame_key[j][c], frame_key[j+1][c]),
+                               key_max(frame_key[j+2][c], frame_key[j+3][c]));
       end
     end
   end
@@ -127,13 +133,13 @@ module dbk_jet_seed
   localparam int HSPAN_HI = COL_HI - SPAN + 1;
   // verilog_format: on
 
-  seed_key_t                   hspan_d   [ROWS_PER_GROUP][HSPAN_LO:HSPAN_HI];
-  seed_key_t                   hspan_q   [ROWS_PER_GROUP][HSPAN_LO:HSPAN_HI];
-  seed_key_t                   own_q     [ROWS_PER_GROUP][CORE_PHI];
-  logic      [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] own_row_d;
-  logic      [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] own_row_q;
-  logic      [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] eligible_d;
-  logic      [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] eligible_q;
+  seed_key_t [ROWS_PER_GROUP-1:0][HSPAN_HI:HSPAN_LO] hspan_d;
+  seed_key_t [ROWS_PER_GROUP-1:0][HSPAN_HI:HSPAN_LO] hspan_q;
+  seed_key_t [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] own_q;
+  logic      [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] own_row_d;
+  logic      [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] own_row_q;
+  logic      [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] eligible_d;
+  logic      [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] eligible_q;
 
   always_comb begin
     for (int i = 0; i < ROWS_PER_GROUP; i++) begin
@@ -142,7 +148,7 @@ module dbk_jet_seed
                                 key_max(column_q[i][j+2], column_q[i][j+3]));
       end
       for (int c = 0; c < CORE_PHI; c++) begin
-        own_row_d[i][c]  = column_q[i][HALO+c].row_rank == ~FRAME_W'(SEED_ROW + i);
+        own_row_d[i][c] = column_q[i][HALO+c].row_rank == ~FRAME_W'(SEED_ROW + i);
         eligible_d[i][c] = (column_q[i][HALO+c].sum >= threshold_i)
                          && (column_q[i][HALO+c].sum != '0);
       end
@@ -173,8 +179,8 @@ module dbk_jet_seed
       for (int c = 0; c < CORE_PHI; c++) begin
         seed_d[i][c] = own_row_q[i][c] && eligible_q[i][c];
         for (int m = 0; m < NUM_COVER; m++) begin
-          seed_d[i][c] = seed_d[i][c]
-                       && (own_q[i][c] >= hspan_q[i][HALO+c-JET_HALF+cover_offset(m)]);
+          seed_d[i][c] = seed_d[i][c] &&
+              (own_q[i][c] >= hspan_q[i][HALO+c-JET_HALF+cover_offset(m)]);
         end
       end
     end

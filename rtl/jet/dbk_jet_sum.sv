@@ -6,11 +6,11 @@ module dbk_jet_sum
   import dbk_pkg::*;
   import dbk_jet_pkg::*;
 (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  total_row_t [WINDOW_HI:WINDOW_LO]                       frame_i,
-    output logic       [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][JET_SUM_W-1:0] sum_o,
-    output logic       [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]          sat_o
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  total_row_t [WINDOW_HI:WINDOW_LO]                              frame_i,
+    output logic       [ ROWS_PER_GROUP-1:0][CORE_PHI-1:0][JET_SUM_W-1:0] sum_o,
+    output logic       [ ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                sat_o
 );
 
   `include "dbk_assert.svh"
@@ -18,10 +18,10 @@ module dbk_jet_sum
   // ==========================================================================
   // Vertical strips
   // ==========================================================================
-  logic [STRIP_W-1:0] strip_d    [ROWS_PER_GROUP][COL_LO:COL_HI];
-  logic [STRIP_W-1:0] strip_q    [ROWS_PER_GROUP][COL_LO:COL_HI];
-  logic               strip_sat_d[ROWS_PER_GROUP][COL_LO:COL_HI];
-  logic               strip_sat_q[ROWS_PER_GROUP][COL_LO:COL_HI];
+  logic [ROWS_PER_GROUP-1:0][COL_HI:COL_LO][STRIP_W-1:0] strip_d;
+  logic [ROWS_PER_GROUP-1:0][COL_HI:COL_LO][STRIP_W-1:0] strip_q;
+  logic [ROWS_PER_GROUP-1:0][COL_HI:COL_LO] strip_sat_d;
+  logic [ROWS_PER_GROUP-1:0][COL_HI:COL_LO] strip_sat_q;
 
   always_comb begin
     for (int i = 0; i < ROWS_PER_GROUP; i++) begin

@@ -7,24 +7,24 @@ module dbk_pileup
   import dbk_reg_pkg::*;
   import dbk_recip_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Row-group stream
-    input  logic                                           rows_valid_i,
-    input  logic       [GROUP_W-1:0]                       rows_group_i,
-    input  logic                                           rows_first_i,
-    input  logic                                           rows_flush_i,
-    input  row_group_t                                     rows_i,
+    input logic                     rows_valid_i,
+    input logic       [GROUP_W-1:0] rows_group_i,
+    input logic                     rows_first_i,
+    input logic                     rows_flush_i,
+    input row_group_t               rows_i,
 
     // Register bus
-    input  logic                                           cfg_commit_i,
-    input  reg_req_t                                       reg_req_i,
-    output reg_rsp_t                                       reg_rsp_o,
+    input  logic     cfg_commit_i,
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
 
     // Subtraction terms of the rows of one core group
-    output logic                                           pu_valid_o,
-    output logic       [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu_o
+    output logic                                     pu_valid_o,
+    output logic [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu_o
 );
 
   `include "dbk_assert.svh"
@@ -46,8 +46,11 @@ module dbk_pileup
   localparam int PU_SHIFT      = 8;
   localparam int SCALED_W      = PU_SHIFT + PU_TERM_W + 2;
   localparam int PU_ROUND      = 1 << (PU_SHIFT - 1);
-  localparam int PU_LATENCY    = 8;
   // verilog_format: on
+
+  // Terms of core group k leave eight cycles after the group arrives, which
+  // is the cycle in which dbk_jet selects them for its tiles.
+  localparam int PU_LATENCY = 8;
 
   // ==========================================================================
   // PU_THRESHOLD register
@@ -58,17 +61,16 @@ module dbk_pileup
   localparam int WORD_LSB    = $clog2(REG_DATA_W / 8);
   // verilog_format: on
 
-  logic                   reg_in_range;
-  logic                   reg_hit;
-  logic [THRESHOLD_W-1:0] reg_merged;
-  logic [THRESHOLD_W-1:0] threshold_shadow_q;
-  logic [THRESHOLD_W-1:0] threshold_active_q;
-  reg_rsp_t               reg_rsp_q;
+  logic                       reg_in_range;
+  logic                       reg_hit;
+  logic     [THRESHOLD_W-1:0] reg_merged;
+  logic     [THRESHOLD_W-1:0] threshold_shadow_q;
+  logic     [THRESHOLD_W-1:0] threshold_active_q;
+  reg_rsp_t                   reg_rsp_q;
 
   assign reg_in_range = reg_req_i.addr[REG_ADDR_W-1:RANGE_LSB]
                      == PU_THRESHOLD_ADDR[REG_ADDR_W-1:RANGE_LSB];
-  assign reg_hit      = reg_req_i.addr[RANGE_LSB-1:WORD_LSB]
-                     == PU_THRESHOLD_ADDR[RANGE_LSB-1:WORD_LSB];
+  assign reg_hit = reg_req_i.addr[RANGE_LSB-1:WORD_LSB] == PU_THRESHOLD_ADDR[RANGE_LSB-1:WORD_LSB];
 
   always_comb begin
     for (int b = 0; b < THRESHOLD_W; b++) begin
@@ -104,16 +106,16 @@ module dbk_pileup
   // ==========================================================================
   // Towers below threshold
   // ==========================================================================
-  logic [TOTAL_W-1:0] kept_q [ROWS_PER_GROUP][PHI];
-  logic               below_q[ROWS_PER_GROUP][PHI];
+  logic [ROWS_PER_GROUP-1:0][PHI-1:0][TOTAL_W-1:0] kept_q;
+  logic [ROWS_PER_GROUP-1:0][PHI-1:0] below_q;
 
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
       for (int c = 0; c < PHI; c++) begin
         logic [TOTAL_W-1:0] total;
         logic               below;
-        total         = TOTAL_W'(rows_i[r][c].em) + TOTAL_W'(rows_i[r][c].had);
-        below         = rows_i[r][c].valid && (total < threshold_active_q);
+        total = TOTAL_W'(rows_i[r][c].em) + TOTAL_W'(rows_i[r][c].had);
+        below = rows_i[r][c].valid && (total < threshold_active_q);
         below_q[r][c] <= below;
         kept_q[r][c]  <= below ? total : '0;
       end
@@ -123,15 +125,15 @@ module dbk_pileup
   // ==========================================================================
   // Row sums and counts
   // ==========================================================================
-  logic [CHUNK_SUM_W-1:0]   chunk_sum_q  [ROWS_PER_GROUP][NUM_CHUNKS];
-  logic [CHUNK_COUNT_W-1:0] chunk_count_q[ROWS_PER_GROUP][NUM_CHUNKS];
-  logic [PU_SUM_W-1:0]      row_sum_q    [ROWS_PER_GROUP];
-  logic [COUNT_W-1:0]       row_count_q  [ROWS_PER_GROUP];
+  logic [ROWS_PER_GROUP-1:0][NUM_CHUNKS-1:0][  CHUNK_SUM_W-1:0] chunk_sum_q;
+  logic [ROWS_PER_GROUP-1:0][NUM_CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count_q;
+  logic [ROWS_PER_GROUP-1:0][  PU_SUM_W-1:0]                    row_sum_q;
+  logic [ROWS_PER_GROUP-1:0][   COUNT_W-1:0]                    row_count_q;
 
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
       for (int k = 0; k < NUM_CHUNKS; k++) begin
-        logic [CHUNK_SUM_W-1:0]   sum;
+        logic [  CHUNK_SUM_W-1:0] sum;
         logic [CHUNK_COUNT_W-1:0] count;
         sum   = '0;
         count = '0;
@@ -148,7 +150,7 @@ module dbk_pileup
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
       logic [PU_SUM_W-1:0] sum;
-      logic [COUNT_W-1:0]  count;
+      logic [ COUNT_W-1:0] count;
       sum   = '0;
       count = '0;
       for (int k = 0; k < NUM_CHUNKS; k++) begin
@@ -163,10 +165,14 @@ module dbk_pileup
   // ==========================================================================
   // Densities
   // ==========================================================================
-  logic [RECIP_W-1:0]   recip_q     [ROWS_PER_GROUP];
-  logic [PU_SUM_W-1:0]  row_sum_d1_q[ROWS_PER_GROUP];
-  logic [PRODUCT_W-1:0] product     [ROWS_PER_GROUP];
-  logic [RHO_W-1:0]     rho_q       [WINDOW_LO:FRAME_ROWS-1];
+  if (PHI >= RECIP_ENTRIES) begin : g_recip_range
+    $error("reciprocal table ends below PHI");
+  end
+
+  logic [    ROWS_PER_GROUP-1:0][  RECIP_W-1:0] recip_q;
+  logic [    ROWS_PER_GROUP-1:0][ PU_SUM_W-1:0] row_sum_d1_q;
+  logic [    ROWS_PER_GROUP-1:0][PRODUCT_W-1:0] product;
+  logic [FRAME_ROWS-1:WINDOW_LO][    RHO_W-1:0] rho_q;
 
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
@@ -195,9 +201,9 @@ module dbk_pileup
   // ==========================================================================
   // Subtraction terms
   // ==========================================================================
-  logic [WINDOW_SUM_W-1:0] window_sum_q[ROWS_PER_GROUP];
-  logic [SCALED_W-1:0]     scaled      [ROWS_PER_GROUP];
-  logic [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu_q;
+  logic [ROWS_PER_GROUP-1:0][WINDOW_SUM_W-1:0] window_sum_q;
+  logic [ROWS_PER_GROUP-1:0][    SCALED_W-1:0] scaled;
+  logic [ROWS_PER_GROUP-1:0][   PU_TERM_W-1:0] pu_q;
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < ROWS_PER_GROUP; i++) begin
@@ -227,15 +233,17 @@ module dbk_pileup
   // ==========================================================================
   // Output control
   // ==========================================================================
+  logic                  group_in_core;
   logic [PU_LATENCY-1:0] valid_q;
+
+  assign group_in_core = rows_valid_i && (rows_group_i >= GROUP_W'(1))
+                      && (rows_group_i <= GROUP_W'(CORE_GROUPS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[PU_LATENCY-2:0],
-                  rows_valid_i && (rows_group_i >= GROUP_W'(1))
-                  && (rows_group_i <= GROUP_W'(CORE_GROUPS))};
+      valid_q <= {valid_q[PU_LATENCY-2:0], group_in_core};
     end
   end
 
@@ -244,15 +252,15 @@ module dbk_pileup
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `DBK_ASSERT(first_is_group_zero_a,
-              rows_valid_i && rows_first_i |-> rows_group_i == '0, clk_i, rst_ni)
+  `DBK_ASSERT(first_is_group_zero_a, rows_valid_i && rows_first_i |-> rows_group_i == '0, clk_i,
+              rst_ni)
   `DBK_ASSERT(flush_is_zero_a, rows_valid_i && rows_flush_i |-> rows_i == '0, clk_i, rst_ni)
   `DBK_ASSERT(reg_rsp_after_req_a, reg_rsp_o.ready |-> $past(reg_req_i.valid), clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(pu_valid_known_a, pu_valid_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Densities are bounded by 256 times the largest total, so the product
-  // never carries past the density field.
+  // Totals are at most 2046, so neither the density product nor the scaled
+  // window sum carries past the bits that are kept.
   logic rho_overflow;
 
   always_comb begin

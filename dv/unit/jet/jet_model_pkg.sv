@@ -22,22 +22,22 @@ package jet_model_pkg;
   class jet_model;
 
     tower_array_t     towers;
-    int               s3     [ETA][PHI];
-    bit               seed   [ETA][PHI];
-    longint           rho    [ETA];
-    longint           pu     [ETA];
-    jet_batch_cands_t cands  [CORE_GROUPS];
-    pu_group_t        pu_groups[CORE_GROUPS];
+    int               s3              [        ETA] [PHI];
+    bit               seed            [        ETA] [PHI];
+    longint           rho             [        ETA];
+    longint           pu              [        ETA];
+    jet_batch_cands_t cands           [CORE_GROUPS];
+    pu_group_t        pu_groups       [CORE_GROUPS];
 
     // Problems found in the model output and feature counts
-    int errors;
-    int seeds;
-    int sat_jets;
-    int clamped_jets;
-    int zero_jets;
-    int rows_one_below;
-    int rows_none_below;
-    int rows_full_sum;
+    int               errors;
+    int               seeds;
+    int               sat_jets;
+    int               clamped_jets;
+    int               zero_jets;
+    int               rows_one_below;
+    int               rows_none_below;
+    int               rows_full_sum;
 
     function new();
       errors          = 0;
@@ -92,8 +92,7 @@ package jet_model_pkg;
     // ------------------------------------------------------------------------
     // One crossing
     // ------------------------------------------------------------------------
-    function void run(input tower_array_t array, input int jet_threshold,
-                      input int pu_threshold);
+    function void run(input tower_array_t array, input int jet_threshold, input int pu_threshold);
       towers = array;
 
       for (int e = 0; e < ETA; e++) begin
@@ -110,8 +109,8 @@ package jet_model_pkg;
           for (int de = -JET_HALF; de <= JET_HALF && is_seed; de++) begin
             for (int dp = -JET_HALF; dp <= JET_HALF && is_seed; dp++) begin
               if (de != 0 || dp != 0) begin
-                is_seed = beats(s3[e][p], e * PHI + p, s3_at(e + de, p + dp),
-                                (e + de) * PHI + (p + dp));
+                is_seed =
+                    beats(s3[e][p], e * PHI + p, s3_at(e + de, p + dp), (e + de) * PHI + (p + dp));
               end
             end
           end

@@ -12,20 +12,17 @@ module tb_jet;
   // Test constants
   // ==========================================================================
   // verilog_format: off
-  localparam int CYCLE_NS         = 2;
+  localparam int CLOCK_PERIOD     = 2;
   localparam int WATCHDOG_CYCLES  = 400000;
   localparam int REG_TIMEOUT      = 16;
   localparam int RANGE_BYTES      = 'h40;
-  // verilog_format: on
-
-  // Jet batches are due by T0+20 and group 0 arrives at T0+5.
-  localparam int LAST_BATCH_BUDGET = 15;
-
-  // verilog_format: off
   localparam int HALF             = JET_HALF;
   localparam int LAYER_MAX        = 1022;
   localparam int THRESHOLD_MAX_PU = (1 << TOTAL_W) - 1;
   // verilog_format: on
+
+  // Jet batches are due by T0+20 and group 0 arrives at T0+5.
+  localparam int LAST_BATCH_BUDGET = 15;
 
   typedef struct {
     jet_batch_cands_t cands;
@@ -41,24 +38,24 @@ module tb_jet;
 
   initial begin
     clk = 1'b0;
-    forever #(CYCLE_NS / 2) clk = ~clk;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
   end
 
-  logic                 rows_valid;
-  logic [GROUP_W-1:0]   rows_group;
-  logic                 rows_first;
-  logic                 rows_flush;
-  row_group_t           rows;
-  logic                 cfg_commit;
-  reg_req_t             reg_req;
-  reg_rsp_t             jet_rsp;
-  reg_rsp_t             pileup_rsp;
-  reg_rsp_t             reg_rsp;
-  logic                 pu_valid;
-  pu_group_t            pu_terms;
-  logic                 jet_valid;
-  logic                 jet_first;
-  jet_batch_cands_t     jet_cands;
+  logic                           rows_valid;
+  logic             [GROUP_W-1:0] rows_group;
+  logic                           rows_first;
+  logic                           rows_flush;
+  row_group_t                     rows;
+  logic                           cfg_commit;
+  reg_req_t                       reg_req;
+  reg_rsp_t                       jet_rsp;
+  reg_rsp_t                       pileup_rsp;
+  reg_rsp_t                       reg_rsp;
+  logic                           pu_valid;
+  pu_group_t                      pu_terms;
+  logic                           jet_valid;
+  logic                           jet_first;
+  jet_batch_cands_t               jet_cands;
 
   assign reg_rsp = jet_rsp | pileup_rsp;
 
@@ -104,19 +101,19 @@ module tb_jet;
   int              crossings_sent;
   int              batches_dropped;
   longint          cycle;
-  expected_batch_t expected_q[$];
-  pu_group_t       expected_pu_q[$];
-  longint          start_q[$];
+  expected_batch_t expected_q           [          $];
+  pu_group_t       expected_pu_q        [          $];
+  longint          start_q              [          $];
   longint          crossing_start;
-  int              batch_latency[CORE_GROUPS];
+  int              batch_latency        [CORE_GROUPS];
 
   // Register state as software sees it
-  int jet_threshold_shadow;
-  int jet_threshold_active;
-  int pu_threshold_shadow;
-  int pu_threshold_active;
+  int              jet_threshold_shadow;
+  int              jet_threshold_active;
+  int              pu_threshold_shadow;
+  int              pu_threshold_active;
 
-  jet_model model;
+  jet_model        model;
 
   // ==========================================================================
   // Monitors
@@ -130,21 +127,20 @@ module tb_jet;
     end
   end
 
-  logic rst_n_q;
+  int reset_edges = 0;
 
-  always @(posedge clk) begin
-    rst_n_q <= rst_n;
-  end
-
-  // Outputs are checked from the second cycle of a reset, because the first
-  // reset after power-up is applied synchronously by the first clock edge.
+  // Outputs are checked from the second clock edge of a reset, because a
+  // reset that is low from time zero has no falling edge and takes effect at
+  // the first clock edge.
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (!rst_n_q && (jet_valid || pu_valid || reg_rsp.ready)) begin
+      if (reset_edges > 0 && (jet_valid || pu_valid || reg_rsp.ready)) begin
         $display("ERROR: output active in reset");
         errors++;
       end
+      reset_edges++;
     end else begin
+      reset_edges = 0;
       if (rows_valid && rows_first) start_q.push_back(cycle);
 
       if (reg_req.valid && reg_rsp.ready) begin
@@ -190,13 +186,8 @@ module tb_jet;
           end
           for (int t = 0; t < JET_BATCH; t++) begin
             if (jet_cands[t] !== want.cands[t]) begin
-              $display("ERROR: crossing %0d batch %0d tile %0d: got et=%h eta=%0d phi=%0d sat=%b",
-                       want.crossing, want.batch, t, jet_cands[t].obj.et, jet_cands[t].obj.eta,
-                       jet_cands[t].obj.phi, jet_cands[t].obj.sat);
-              $display("       valid=%b et_sub=%0d, expected et=%h eta=%0d phi=%0d sat=%b valid=%b et_sub=%0d",
-                       jet_cands[t].obj.valid, jet_cands[t].et_sub, want.cands[t].obj.et,
-                       want.cands[t].obj.eta, want.cands[t].obj.phi, want.cands[t].obj.sat,
-                       want.cands[t].obj.valid, want.cands[t].et_sub);
+              $display("ERROR: crossing %0d batch %0d tile %0d: got %h, expected %h",
+                       want.crossing, want.batch, t, jet_cands[t], want.cands[t]);
               errors++;
             end
           end
@@ -273,9 +264,9 @@ module tb_jet;
     @(negedge clk);
     reg_req.valid = 1'b1;
     reg_req.write = write;
-    reg_req.addr  = addr;
+    reg_req.addr = addr;
     reg_req.wdata = wdata;
-    reg_req.strb  = strb;
+    reg_req.strb = strb;
     rdata = '0;
     error = 1'b0;
     @(negedge clk);
@@ -336,8 +327,8 @@ module tb_jet;
       $display("ERROR: access %h: %0d responses, expected %0d", addr, count, responses_wanted);
       errors++;
     end else if (count == 1 && (error !== error_wanted || rdata !== rdata_wanted)) begin
-      $display("ERROR: access %h: error %b data %h, expected error %b data %h", addr, error,
-               rdata, error_wanted, rdata_wanted);
+      $display("ERROR: access %h: error %b data %h, expected error %b data %h", addr, error, rdata,
+               error_wanted, rdata_wanted);
       errors++;
     end
   endtask
@@ -348,7 +339,7 @@ module tb_jet;
     @(negedge clk);
     cfg_commit = 1'b0;
     jet_threshold_active = jet_threshold_shadow;
-    pu_threshold_active  = pu_threshold_shadow;
+    pu_threshold_active = pu_threshold_shadow;
   endtask
 
   task automatic set_thresholds(input int jet_threshold, input int pu_threshold);
@@ -370,23 +361,27 @@ module tb_jet;
   // Directed cases
   // ==========================================================================
   task automatic plateau_cases();
-    int eta;
-    int phi;
+    tower_array_t towers;
+    int           eta;
+    int           phi;
+    int           tile_eta;
+    int           tile_phi;
     set_thresholds(1, 8);
     for (int k = 0; k < 4; k++) begin
-      eta = HALO + $urandom_range(CORE_ETA - 4);
-      phi = HALO + $urandom_range(CORE_PHI - 4);
-      send_single_seed_case("2x2 plateau",tower_source::plateau(eta, phi, 2, 2, 100));
-      send_single_seed_case("3x3 plateau",tower_source::plateau(eta, phi, 3, 3, 100));
-      send_single_seed_case("4x4 tile plateau",
-                           tower_source::plateau(HALO + 4 * $urandom_range(CORE_ETA / 4 - 1),
-                                    HALO + 4 * $urandom_range(CORE_PHI / 4 - 1), 4, 4, 60));
-      send_single_seed_case("line across tiles",
-                           tower_source::plateau(HALO + 1 + $urandom_range(CORE_ETA - 2),
-                                    HALO + 4 * $urandom_range(CORE_PHI / 4 - 1) + 2, 1, 4, 50));
-      send_single_seed_case("column across tiles",
-                           tower_source::plateau(HALO + 4 * $urandom_range(CORE_ETA / 4 - 1) + 2,
-                                    HALO + 1 + $urandom_range(CORE_PHI - 2), 4, 1, 50));
+      eta      = HALO + $urandom_range(CORE_ETA - 4);
+      phi      = HALO + $urandom_range(CORE_PHI - 4);
+      tile_eta = HALO + JET_TILE * $urandom_range(CORE_ETA / JET_TILE - 1);
+      tile_phi = HALO + JET_TILE * $urandom_range(CORE_PHI / JET_TILE - 1);
+      towers   = tower_source::plateau(eta, phi, 2, 2, 100);
+      send_single_seed_case("2x2 plateau", towers);
+      towers = tower_source::plateau(eta, phi, 3, 3, 100);
+      send_single_seed_case("3x3 plateau", towers);
+      towers = tower_source::plateau(tile_eta, tile_phi, 4, 4, 60);
+      send_single_seed_case("4x4 tile plateau", towers);
+      towers = tower_source::plateau(eta + 1, tile_phi + 2, 1, 4, 50);
+      send_single_seed_case("line across tiles", towers);
+      towers = tower_source::plateau(tile_eta + 2, phi + 1, 4, 1, 50);
+      send_single_seed_case("column across tiles", towers);
     end
   endtask
 
@@ -437,6 +432,35 @@ module tb_jet;
     end
   endtask
 
+  // Seed threshold met exactly and missed by one, and pile-up towers at and
+  // just below their threshold
+  task automatic threshold_cases();
+    tower_array_t towers;
+    int           eta;
+    int           phi;
+    eta = HALO + 1 + $urandom_range(CORE_ETA - 2);
+    phi = HALO + 1 + $urandom_range(CORE_PHI - 2);
+    towers = tower_source::uniform(0, 0);
+    towers[eta][phi] = tower_source::make_tower(60, 40);
+    set_thresholds(100, 8);
+    send_single_seed_case("seed sum equal to the threshold", towers);
+    drain();
+    set_thresholds(101, 8);
+    send_crossing(towers);
+    if (model.seed_count() != 0) begin
+      $display("ERROR: seed below the threshold in the model");
+      errors++;
+    end
+    drain();
+
+    set_thresholds(16, 50);
+    towers = tower_source::uniform(25, 25);
+    for (int e = 0; e < ETA; e++) begin
+      towers[e][$urandom_range(PHI-1)] = tower_source::make_tower(25, 24);
+    end
+    send_crossing(towers);
+  endtask
+
   task automatic saturation_cases();
     tower_array_t towers;
     set_thresholds(16, 8);
@@ -465,7 +489,7 @@ module tb_jet;
     send_single_seed_case("saturated hadronic layer", towers);
 
     // Unsaturated towers whose window sum passes the field maximum
-    towers =tower_source::plateau(0, 0, ETA, PHI, 1000);
+    towers = tower_source::plateau(0, 0, ETA, PHI, 1000);
     for (int e = 0; e < ETA; e++) begin
       for (int p = 0; p < PHI; p++) begin
         towers[e][p].had = ET_W'(1000);
@@ -492,7 +516,7 @@ module tb_jet;
 
     // Largest row sum, every tower at the largest total below the threshold
     set_thresholds(16, THRESHOLD_MAX_PU);
-    towers =tower_source::plateau(0, 0, ETA, PHI, ET_SAT);
+    towers = tower_source::plateau(0, 0, ETA, PHI, ET_SAT);
     for (int e = 0; e < ETA; e++) begin
       for (int p = 0; p < PHI; p++) begin
         towers[e][p].had = ET_SAT;
@@ -564,10 +588,10 @@ module tb_jet;
   // Core reset while a crossing is in the stream, then an access in the first
   // cycle after the reset ends
   task automatic reset_case();
-    tower_array_t towers;
-    logic [31:0]  rdata;
-    bit           error;
-    int           count;
+    tower_array_t        towers;
+    logic         [31:0] rdata;
+    bit                  error;
+    int                  count;
     send_crossing(tower_source::random(30, 200, 5, 0));
     towers = tower_source::random(30, 200, 5, 0);
     for (int g = 0; g < 3; g++) begin
@@ -594,7 +618,7 @@ module tb_jet;
     rst_n = 1'b1;
     reg_req.valid = 1'b1;
     reg_req.write = 1'b0;
-    reg_req.addr  = JET_SEED_THRESHOLD_ADDR;
+    reg_req.addr = JET_SEED_THRESHOLD_ADDR;
     @(negedge clk);
     reg_req.valid = 1'b0;
     if (!(reg_rsp.ready && !reg_rsp.error && reg_rsp.rdata == 32'(JET_SEED_THRESHOLD_RESET))) begin
@@ -624,8 +648,8 @@ module tb_jet;
     for (int b = 0; b < CORE_GROUPS; b++) batch_latency[b] = -1;
     jet_threshold_shadow = JET_SEED_THRESHOLD_RESET;
     jet_threshold_active = JET_SEED_THRESHOLD_RESET;
-    pu_threshold_shadow  = PU_THRESHOLD_RESET;
-    pu_threshold_active  = PU_THRESHOLD_RESET;
+    pu_threshold_shadow = PU_THRESHOLD_RESET;
+    pu_threshold_active = PU_THRESHOLD_RESET;
     model = new();
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 40;
 
@@ -665,6 +689,8 @@ module tb_jet;
     plateau_cases();
     drain();
     halo_cases();
+    drain();
+    threshold_cases();
     drain();
     saturation_cases();
     drain();
