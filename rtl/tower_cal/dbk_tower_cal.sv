@@ -100,6 +100,32 @@ module dbk_tower_cal
   end
 
   // --------------------------------------------------------------------------
+  // Capture
+  // --------------------------------------------------------------------------
+  // The word select is decoded into a registered one-hot copy per lane, so the
+  // table select of each lane is driven locally rather than from one input.
+  logic [NUM_LANES-1:0][TOWERS_PER_WORD*SLOT_W-1:0] data_q;
+  logic [NUM_LANES-1:0][       WORDS_PER_FRAME-1:0] word_hot_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      data_q[l] <= align_data_i[l][TOWERS_PER_WORD*SLOT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_hot_q <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int w = 0; w < WORDS_PER_FRAME; w++) begin
+          word_hot_q[l][w] <= align_valid_i && align_word_i == WORD_IDX_W'(w);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Per lane and slot: calibrate, assemble, load
   // --------------------------------------------------------------------------
   logic [ETA-1:0][PHI-1:0]           stream_valid_q;
@@ -128,16 +154,14 @@ module dbk_tower_cal
       always_comb begin
         selected = '0;
         for (int w = 0; w < WORDS_PER_FRAME; w++) begin
-          if (align_word_i == WORD_IDX_W'(w)) begin
-            selected = slot_table[w];
-          end
+          selected = selected | (slot_table[w] & {$bits(cal_pair_t) {word_hot_q[lane][w]}});
         end
       end
 
       for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
         dbk_tower_cal_layer u_layer (
             .clk_i   (clk_i),
-            .raw_i   (align_data_i[lane][slot*SLOT_W+layer*RAW_W+:RAW_W]),
+            .raw_i   (data_q[lane][slot*SLOT_W+layer*RAW_W+:RAW_W]),
             .cal_i   (selected[layer]),
             .value_o (value[layer]),
             .masked_o(masked[layer])

@@ -1,5 +1,5 @@
 // ============================================================================
-// dbk_tower_cal_layer.sv : three-stage calibration of one layer
+// dbk_tower_cal_layer.sv : pedestal and gain stages of one layer
 // ============================================================================
 
 module dbk_tower_cal_layer
@@ -22,18 +22,7 @@ module dbk_tower_cal_layer
   // verilog_format: on
 
   // --------------------------------------------------------------------------
-  // Stage 1: capture
-  // --------------------------------------------------------------------------
-  logic      [RAW_W-1:0] raw_q;
-  cal_word_t             cal_q;
-
-  always_ff @(posedge clk_i) begin
-    raw_q <= raw_i;
-    cal_q <= cal_i;
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 2: pedestal
+  // Pedestal
   // --------------------------------------------------------------------------
   logic [        RAW_W:0] difference;
   logic [      RAW_W-1:0] excess_q;
@@ -42,18 +31,18 @@ module dbk_tower_cal_layer
   logic                   mask_s2_q;
   logic                   sat_s2_q;
 
-  assign difference = {1'b0, raw_q} - {1'b0, cal_q.pedestal};
+  assign difference = {1'b0, raw_i} - {1'b0, cal_i.pedestal};
 
   always_ff @(posedge clk_i) begin
     excess_q   <= difference[RAW_W] ? '0 : difference[RAW_W-1:0];
-    gain_q     <= cal_q.gain;
-    noise_s2_q <= cal_q.noise;
-    mask_s2_q  <= cal_q.mask;
-    sat_s2_q   <= (raw_q == ET_SAT);
+    gain_q     <= cal_i.gain;
+    noise_s2_q <= cal_i.noise;
+    mask_s2_q  <= cal_i.mask;
+    sat_s2_q   <= (raw_i == ET_SAT);
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: gain with rounding
+  // Gain with rounding
   // --------------------------------------------------------------------------
   logic [   SCALED_W-1:0] scaled_q;
   logic [CAL_NOISE_W-1:0] noise_s3_q;

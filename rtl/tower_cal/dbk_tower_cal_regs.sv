@@ -28,8 +28,8 @@ module dbk_tower_cal_regs
   // --------------------------------------------------------------------------
   // Request capture
   // --------------------------------------------------------------------------
-  // The bus fans out across the chip, so the request is registered here
-  // before any decode.
+  // The bus fans out across the chip, so only the range hit is decoded before
+  // the request is registered.
   logic       hit;
   logic       req_valid_q;
   logic       req_write_q;
