@@ -2,7 +2,6 @@
 # ============================================================================
 # check_regmap.py : compare sw/dbk_regs.h with the SV register package
 # ============================================================================
-"""Exit 0 and print TEST PASSED only when every constant agrees."""
 
 import re
 import sys

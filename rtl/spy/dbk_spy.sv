@@ -73,7 +73,7 @@ module dbk_spy
   // Frame fields used by the triggers and playback
   localparam int OUT_FAIL_BIT = 5;
   localparam int OUT_BCN_LSB = 38;
-  localparam int BCN_NIBBLE = 3;
+  localparam int NIBBLE_W = 4;
 
   localparam addr_t SPY_END = 20'h002FF;
 
@@ -362,7 +362,7 @@ module dbk_spy
   logic       [  IN_ROW_W-1:0] pb_row;
   logic                        pb_active_q;
   logic       [WORD_IDX_W-1:0] pb_word_q;
-  logic       [  BCN_NIBBLE:0] pb_bcn_high_q;
+  logic       [  NIBBLE_W-1:0] pb_bcn_high_q;
   logic                        pb_bcn_valid_q;
   logic       [           7:0] pb_bcn_q;
   lane_word_t [ NUM_LANES-1:0] in_rdata;
@@ -397,10 +397,10 @@ module dbk_spy
 
       // Crossing number of the lane-0 frame, nibbles of words 3 and 4
       if (pb_active_q && (pb_word_q == WORD_IDX_W'(3))) begin
-        pb_bcn_high_q <= in_rdata[0][NIBBLE_LSB+:BCN_NIBBLE+1];
+        pb_bcn_high_q <= in_rdata[0][NIBBLE_LSB+:NIBBLE_W];
       end
       if (pb_active_q && (pb_word_q == WORD_IDX_W'(4))) begin
-        pb_bcn_q       <= {pb_bcn_high_q, in_rdata[0][NIBBLE_LSB+:BCN_NIBBLE+1]};
+        pb_bcn_q       <= {pb_bcn_high_q, in_rdata[0][NIBBLE_LSB+:NIBBLE_W]};
         pb_bcn_valid_q <= 1'b1;
       end
     end
