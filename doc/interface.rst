@@ -260,7 +260,8 @@ in 28 to 34, which covers skews of 0 to 16 cycles.
 The read of crossing n, whose phase-0 cycle is c, sees every word presented at
 the inputs up to and including cycle c + ALIGN_LATENCY - 4. A frame is being
 received at the read when its word 4, but not its word 8, has been presented by
-then.
+then. When the word presented in cycle c + ALIGN_LATENCY - 3 completes a frame
+in LOCKED, the read already excludes the slot that this frame will empty.
 
 The expected crossing number of crossing n is the low eight bits of its data
 BCN (in playback, section 10.3 gives another source). Each lane delivers the
@@ -583,7 +584,9 @@ two cycles. Entries 0 to 15 are played in turn from the crossing after
 enabling, and the sequence loops until PLAYBACK is cleared. Clearing PLAYBACK
 stops the played words at once, even within a frame. The frame checks stay
 active. The expected crossing number of a crossing in playback is the
-crossing-number field of the frame played on lane 0 in that crossing. The
+crossing-number field of the frame played on lane 0 in that crossing. It reaches
+the receivers between cycles c + 1 and c + 8 of the crossing whose phase-0 cycle
+is c. The
 crossing labels of section 3.2 are unchanged.
 
 10.4 Access rules

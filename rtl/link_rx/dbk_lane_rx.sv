@@ -31,7 +31,7 @@ module dbk_lane_rx
   // Declarations
   // ==========================================================================
   // verilog_format: off
-  localparam int HUNT_ROWS    = MARKER_WORDS;
+  localparam int SIDE_WORDS   = MARKER_WORDS - 1;
   localparam int HISTORY_W    = 2;
   localparam int HISTORY_FULL = MARKER_WORDS - 1;
   localparam int CRC_RX_W     = CRC_W - NIBBLE_W;
@@ -60,8 +60,10 @@ module dbk_lane_rx
   logic           [  CRC_RX_W-1:0] crc_rx_q;
   logic                            marker_err_q;
   logic           [     TAG_W-1:0] tag_q;
-  logic           [     ROT_W-1:0] rot_q;
-  logic           [     ROT_W-1:0] hunt_row_q;
+  lane_word_t                      word1_q;
+  lane_word_t                      word2_q;
+  lane_word_t                      cand0_q;
+  lane_word_t                      cand1_q;
 
   logic                            framed;
   logic                            hunting;
@@ -93,7 +95,10 @@ module dbk_lane_rx
 
   logic           [   LIMIT_W-1:0] bcn_run_q;
   logic           [SLOT_IDX_W-1:0] rd_slot_q;
-  logic           [     ROT_W-1:0] rd_rot_q;
+  logic                            rd_side_q;
+  logic                            side_sel_q;
+  logic                            side_word1_q;
+  lane_word_t                      ram_rdata;
   logic                            rd_hit_q;
   lane_status_e                    status_q;
   logic                            status_new_q;
@@ -103,19 +108,6 @@ module dbk_lane_rx
     slot_base = '0;
     for (int s = 1; s < NUM_SLOTS; s++) begin
       if (slot == SLOT_IDX_W'(s)) slot_base = ROW_W'(s * WORDS_PER_FRAME);
-    end
-  endfunction
-
-  function automatic logic [ROW_W-1:0] read_row(input logic [WORD_IDX_W-1:0] word,
-                                                input logic [ROT_W-1:0] rot);
-    logic [ROT_W:0] sum;
-    sum = {1'b0, word[ROT_W-1:0]} + {1'b0, rot};
-    if (word >= WORD_IDX_W'(HUNT_ROWS)) begin
-      read_row = ROW_W'(word);
-    end else if (sum >= (ROT_W + 1)'(HUNT_ROWS)) begin
-      read_row = ROW_W'(sum - (ROT_W + 1)'(HUNT_ROWS));
-    end else begin
-      read_row = ROW_W'(sum);
     end
   endfunction
 
@@ -166,15 +158,30 @@ module dbk_lane_rx
     end
   end
 
-  // Only words taken in the marker search count as history. Words 0 and 1 of
-  // a candidate must sit in the HUNT rows of the write slot to be kept.
+  // The history runs over every valid word whatever the state and is cleared
+  // only when a candidate fails its CRC
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
-    end else if (!hunting) begin
-      history_q <= '0;
-    end else if (in_valid_q && (history_q != HISTORY_W'(HISTORY_FULL))) begin
-      history_q <= history_q + 1'b1;
+    end else if (in_valid_q) begin
+      if (collect_q && frame_end && frame_bad) begin
+        history_q <= '0;
+      end else if (history_q != HISTORY_W'(HISTORY_FULL)) begin
+        history_q <= history_q + 1'b1;
+      end
+    end
+  end
+
+  // Words 0 and 1 of a candidate may have been taken before the search began,
+  // in frame rows of another slot, so the candidate keeps them in registers
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
+      word1_q <= in_data_q;
+      word2_q <= word1_q;
+    end
+    if (marker_match) begin
+      cand0_q <= word2_q;
+      cand1_q <= word1_q;
     end
   end
 
@@ -216,27 +223,20 @@ module dbk_lane_rx
       pos_q        <= '0;
       good_count_q <= '0;
       bad_count_q  <= '0;
-      rot_q        <= '0;
-      hunt_row_q   <= '0;
     end else begin
-      // Word position and HUNT row
+      // Word position
       if (in_valid_q) begin
         if (marker_match) begin
           collect_q <= 1'b1;
           pos_q     <= POS_W'(TAG_WORD_HI);
-          rot_q     <= (hunt_row_q == ROT_W'(HUNT_ROWS - 1)) ? '0 : hunt_row_q + 1'b1;
         end else if (framed) begin
           pos_q <= (pos_q == POS_W'(LAST_WORD)) ? '0 : pos_q + 1'b1;
-        end
-        if (hunting) begin
-          hunt_row_q <= (hunt_row_q == ROT_W'(HUNT_ROWS - 1)) ? '0 : hunt_row_q + 1'b1;
         end
       end
 
       // Frame results
       if (frame_end) begin
         collect_q <= 1'b0;
-        rot_q     <= '0;
         unique case (state_q)
           LANE_HUNT: begin
             if (frame_bad) begin
@@ -314,24 +314,34 @@ module dbk_lane_rx
   // ==========================================================================
   // Frame buffer
   // ==========================================================================
-  // In HUNT every word goes to rows 0 to 2 of the write slot in turn. When the
-  // marker is found there, words 0 to 2 sit rotated by rot_q, which the read
-  // undoes, so a candidate that locks at once can still be kept.
-  assign waddr = slot_base(wslot_q) + (framed ? ROW_W'(pos_q) : ROW_W'(hunt_row_q));
-  assign raddr = slot_base(rd_slot_q) + read_row(read_word_i, rd_rot_q);
+  // The marker search writes nothing. A candidate starts with its word 2.
+  assign waddr = slot_base(wslot_q) + (framed ? ROW_W'(pos_q) : ROW_W'(SIDE_WORDS));
+  assign raddr = slot_base(rd_slot_q) + ROW_W'(read_word_i);
 
   dbk_ram_1r1w #(
       .DEPTH(BUFFER_ROWS),
       .WIDTH(WORD_W)
   ) u_buffer (
       .clk_i  (clk_i),
-      .we_i   (in_valid_q),
+      .we_i   (in_valid_q && (framed || marker_match)),
       .waddr_i(waddr),
       .wdata_i(in_data_q),
       .re_i   (read_en_i && rd_hit_q),
       .raddr_i(raddr),
-      .rdata_o(rdata_o)
+      .rdata_o(ram_rdata)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_sel_q   <= 1'b0;
+      side_word1_q <= 1'b0;
+    end else begin
+      side_sel_q   <= read_en_i && rd_hit_q && rd_side_q && (read_word_i < WORD_IDX_W'(SIDE_WORDS));
+      side_word1_q <= read_word_i[0];
+    end
+  end
+
+  assign rdata_o         = !side_sel_q ? ram_rdata : (side_word1_q ? cand1_q : cand0_q);
 
   // ==========================================================================
   // Slot selection
@@ -409,7 +419,7 @@ module dbk_lane_rx
             tag: tag_q,
             marker_err: marker_err_q,
             crc_err: frame_crc_bad,
-            rot: rot_q
+            side: collect_q
         };
         meta_q[wslot_q+1'b1].full <= 1'b0;
         wslot_q <= wslot_q + 1'b1;
@@ -424,7 +434,7 @@ module dbk_lane_rx
     if (!rst_ni) begin
       bcn_run_q    <= '0;
       rd_slot_q    <= '0;
-      rd_rot_q     <= '0;
+      rd_side_q    <= 1'b0;
       rd_hit_q     <= 1'b0;
       status_q     <= STATUS_UNLOCKED;
       status_new_q <= 1'b0;
@@ -435,7 +445,7 @@ module dbk_lane_rx
         rd_hit_q <= deliver;
         if (deliver) begin
           rd_slot_q <= sel_slot;
-          rd_rot_q  <= meta_q[sel_slot].rot;
+          rd_side_q <= meta_q[sel_slot].side;
         end
       end
       if (!locked || leave_locked) begin
@@ -490,6 +500,11 @@ module dbk_lane_rx
 
   `DBK_ASSERT(slots_empty_unlocked_a, (state_q != LANE_LOCKED) |-> !any_full, clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(status_known_a, status_q, clk_i, rst_ni)
+  logic side_read;
+
+  assign side_read = read_en_i && rd_hit_q && rd_side_q && (read_word_i < WORD_IDX_W'(SIDE_WORDS));
+
+  `DBK_ASSERT(candidate_stable_a, side_read |-> !marker_match, clk_i, rst_ni)
   `DBK_COVER(alignment_error_c, decide_i && (status == STATUS_ALIGN), clk_i, rst_ni)
   `DBK_COVER(older_duplicate_c, deliver && (hit[1] || hit[2]) && hit[0], clk_i, rst_ni)
 

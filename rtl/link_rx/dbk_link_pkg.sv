@@ -29,7 +29,6 @@ package dbk_link_pkg;
   localparam int SLOT_IDX_W  = $clog2(NUM_SLOTS);
   localparam int BUFFER_ROWS = NUM_SLOTS * WORDS_PER_FRAME;
   localparam int ROW_W       = $clog2(BUFFER_ROWS);
-  localparam int ROT_W       = 2;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -84,7 +83,7 @@ package dbk_link_pkg;
     logic [TAG_W-1:0] tag;
     logic             marker_err;
     logic             crc_err;
-    logic [ROT_W-1:0] rot;
+    logic             side;
   } slot_meta_t;
 
   // --------------------------------------------------------------------------

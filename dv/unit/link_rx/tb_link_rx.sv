@@ -304,9 +304,7 @@ module tb_link_rx;
                                         input int bcn_start, input bit playback,
                                         input bit frames = 1);
     int base;
-    int first;
-    base  = cyc + PHASE_LEAD;
-    first = num_xing;
+    base = cyc + PHASE_LEAD;
     for (int k = 0; k < crossings; k++) begin
       int         n;
       int         c;
@@ -370,26 +368,67 @@ module tb_link_rx;
     return num_xing - 1;
   endfunction
 
+  // A candidate that fails its CRC and ends in nibbles A and 5, followed by a
+  // word with nibble C that completes a good frame with those two words. The
+  // cleared history must ignore that frame, so the lane locks one frame later.
+  function automatic void history_case(input int n0, input int lane);
+    frame_t        fake;
+    frame_t        shifted;
+    logic   [ 7:0] tag;
+    logic   [15:0] crc;
+    int            start;
+    start = xing_cycle[n0] + skew[lane];
+    tag = xing_expect[n0+1];
+    fake = build_frame(lane, xing_expect[n0], 0);
+    fake[7][63:60] = MARKER[11:8];
+    fake[8][63:60] = MARKER[7:4];
+    if (frame_crc(fake) == {nib(fake[5]), nib(fake[6]), nib(fake[7]), nib(fake[8])}) begin
+      fake[4][0] = ~fake[4][0];
+    end
+    // Rebuild if the CRC nibbles happen to spell the marker
+    do begin
+      shifted = build_frame(lane, tag, 0);
+      shifted[0] = fake[7];
+      shifted[1] = fake[8];
+      shifted[2][63:60] = MARKER[3:0];
+      crc = frame_crc(shifted);
+      shifted[5][63:60] = crc[15:12];
+      shifted[6][63:60] = crc[11:8];
+      shifted[7][63:60] = crc[7:4];
+      shifted[8][63:60] = crc[3:0];
+    end while (crc[11:0] == MARKER || crc[15:4] == MARKER);
+    for (int t = start; t < start + 2 * WORDS; t++) pin_valid[lane][t] = 1'b0;
+    for (int w = 0; w < WORDS; w++) begin
+      pin_valid[lane][start+2+w] = 1'b1;
+      pin_data[lane][start+2+w]  = fake[w];
+    end
+    for (int w = 2; w < WORDS; w++) begin
+      pin_valid[lane][start+WORDS+w] = 1'b1;
+      pin_data[lane][start+WORDS+w]  = shifted[w];
+    end
+  endfunction
+
   // ==========================================================================
   // Receiver model
   // ==========================================================================
-  int               m_state    [        NL];
-  bit               m_collect  [        NL];
-  int               m_pos      [        NL];
-  int               m_good     [        NL];
-  int               m_bad      [        NL];
-  int               m_hist     [        NL];
-  logic       [3:0] m_nib1     [        NL];
-  logic       [3:0] m_nib2     [        NL];
-  lane_word_t       m_word1    [        NL];
-  lane_word_t       m_word2    [        NL];
-  frame_t           m_frame    [        NL];
-  held_t            m_held     [        NL] [         $];
-  int               m_kept     [        NL];
-  int               m_run      [        NL];
-  bit               m_drop     [        NL];
-  int               m_count    [        NL] [NUM_STATUS];
-  int               status_seen[NUM_STATUS];
+  int               m_state      [        NL];
+  bit               m_collect    [        NL];
+  int               m_pos        [        NL];
+  int               m_good       [        NL];
+  int               m_bad        [        NL];
+  int               m_hist       [        NL];
+  logic       [3:0] m_nib1       [        NL];
+  logic       [3:0] m_nib2       [        NL];
+  lane_word_t       m_word1      [        NL];
+  lane_word_t       m_word2      [        NL];
+  frame_t           m_frame      [        NL];
+  held_t            m_held       [        NL] [         $];
+  int               m_kept       [        NL];
+  int               m_run        [        NL];
+  bit               m_drop       [        NL];
+  int               m_count      [        NL] [NUM_STATUS];
+  int               status_seen  [NUM_STATUS];
+  int               lock_crossing[        NL];
 
   function automatic void model_reset();
     for (int l = 0; l < NL; l++) begin
@@ -474,8 +513,11 @@ module tb_link_rx;
     end
   endfunction
 
-  // The marker search history holds only words taken in the search itself
+  // The marker search looks at the last three valid words, whatever the state
+  // they were taken in. A candidate with a wrong CRC clears that history.
   function automatic void model_word(input int l, input lane_word_t word);
+    bit failed;
+    failed = 0;
     if (m_state[l] == HUNT && !m_collect[l]) begin
       if (m_hist[l] >= 2 && {m_nib2[l], m_nib1[l], nib(word)} == MARKER) begin
         m_collect[l]  = 1;
@@ -484,13 +526,13 @@ module tb_link_rx;
         m_frame[l][1] = m_word1[l];
         m_frame[l][2] = word;
       end
-      m_hist[l] = (m_hist[l] < 2) ? m_hist[l] + 1 : 2;
     end else begin
-      m_hist[l] = 0;
       m_frame[l][m_pos[l]] = word;
       if (m_pos[l] == WORDS - 1) begin
         m_pos[l] = 0;
+        failed   = m_collect[l];
         complete_frame(l);
+        failed = failed && (m_state[l] == HUNT);
       end else begin
         m_pos[l]++;
       end
@@ -499,6 +541,7 @@ module tb_link_rx;
     m_nib1[l]  = nib(word);
     m_word2[l] = m_word1[l];
     m_word1[l] = word;
+    m_hist[l]  = failed ? 0 : ((m_hist[l] < 2) ? m_hist[l] + 1 : 2);
   endfunction
 
   // Read of crossing n. The next pin word is passed in because a frame that
@@ -534,6 +577,7 @@ module tb_link_rx;
       else if (in_progress) status = ST_ALIGN;
       else status = ST_BCN;
 
+      if (status == ST_GOOD && lock_crossing[l] < 0) lock_crossing[l] = n;
       out_status[n%HISTORY][l]    = status;
       out_delivered[n%HISTORY][l] = (hit >= 0);
       if (hit >= 0) begin
@@ -934,6 +978,7 @@ module tb_link_rx;
       reset_at[t]  = 0;
     end
     for (int s = 0; s < NUM_STATUS; s++) status_seen[s] = 0;
+    for (int l = 0; l < NL; l++) lock_crossing[l] = -1;
     shadow = reset_config();
     active = shadow;
     model_reset();
@@ -949,9 +994,16 @@ module tb_link_rx;
     clear_plan();
     random_skews();
     for (int k = 8; k < 40; k++) must_good[k] = 1;
-    last = schedule_phase(40, 3564, 100, 0);
+    first = num_xing;
+    last  = schedule_phase(40, 3564, 100, 0);
+    history_case(first, 7);
     wait_crossing_done(last);
     check_lane_registers("power-up lock");
+    if (lock_crossing[7] != first + 4) begin
+      $display("ERROR lane 7 first good in crossing %0d, expected %0d", lock_crossing[7],
+               first + 4);
+      errors++;
+    end
 
     // Frame errors, lane loss, slips and relock
     clear_plan();

@@ -1,6 +1,6 @@
 ..
    ==========================================================================
-   README.rst : link receive and alignment unit datasheet
+   link_rx.rst : link receive and alignment unit datasheet
    ==========================================================================
 
 ###############################
@@ -32,9 +32,9 @@ The unit is made of the modules below.
    ====================  ==========================================================
 
 Every lane has its own frame buffer, a ``dbk_ram_1r1w`` of 36 rows by 64 bits
-holding four slots of nine words. Each valid word is written to the buffer in
-the cycle after it is taken, so no frame is staged in registers. The slot
-metadata (full, tag, marker error, CRC error) is held in flip-flops.
+holding four slots of nine words. Each word of a frame is written to the buffer
+in the cycle after it is taken, so no frame is staged in registers. The slot
+metadata (full, tag, marker error, CRC error, candidate) is held in flip-flops.
 
 2. Timing
 =========
@@ -70,26 +70,25 @@ receives the frame in progress, and a frame kept in LOCKED empties the slot of
 the frame kept three frames before it, as section 5.2 of the Dubreka-CJT
 Interface states.
 
-In HUNT the words go to rows 0 to 2 of the write slot in turn. A candidate that
-locks at once (LOCK_GOOD = 1) is kept with words 0 to 2 rotated, and the read
-address undoes the rotation. The candidate CRC over words 0 to 2 is derived from
-a CRC that runs over every valid word, using the linearity of CRC-16, so no
-word is held back for the marker search.
+The marker search writes nothing to the buffer. Words 0 and 1 of a HUNT
+candidate can have been taken before the search began (the history runs over
+every valid word), so the lane keeps the last two words in registers and copies
+them when the marker is found. A candidate that locks at once (LOCK_GOOD = 1) is
+kept with its words 0 and 1 in these registers and words 2 to 8 in the buffer,
+and the read takes words 0 and 1 from the registers. The candidate CRC over
+words 0 to 2 is derived from a CRC that runs over every valid word, using the
+linearity of CRC-16, so no word is held back.
 
 When a lane leaves LOCKED, its write slot moves to the slot after the one last
-read, so a read still in progress is never overwritten by HUNT words.
+read, so a read still in progress is never overwritten by a new candidate.
 
 4. Rules Beyond the Specification
 =================================
 
-The Dubreka-CJT Interface, sections 5.1 to 5.3, gives the read instant, the
-status order and the slot occupancy that the unit implements. The unit adds the
-rules below.
+The Dubreka-CJT Interface, sections 5.1 to 5.3, gives the marker history, the
+read instant, the status order and the slot occupancy that the unit implements.
+The unit adds the rules below.
 
-* The marker search history holds only words taken during the search itself.
-  It is cleared whenever the receiver enters HUNT, including after a candidate
-  with a wrong CRC. Words 0 and 1 of a candidate that locks at once must lie in
-  the HUNT rows of the write slot to be kept, which this rule guarantees.
 * If the word of cycle c + AL - 3 completes a LOCKED frame, the slot that this
   completion empties is already excluded at the read.
 * A playback crossing-number pulse belongs to the crossing started in the same
@@ -151,7 +150,9 @@ The phases of the test are listed below.
    Phase                 Content
    ====================  =======================================================
    Register map          Reset values, range errors, strobes, holes, read-only
-   Power-up lock         Random skews, 0 and 16 on lanes 0 to 3
+   Power-up lock         Random skews, 0 and 16 on lanes 0 to 3, a failed
+                         candidate followed by a frame that only an uncleared
+                         history would find (lane 7 must lock one frame later)
    Frame errors          Data, marker, tag and CRC nibble errors, mislabelled
                          frame, CRC failures on the skew 0 and skew 16 lanes
                          until relock, lane loss of 2 and 5 crossings, slips of
@@ -170,33 +171,35 @@ The phases of the test are listed below.
    ====================  =======================================================
 
 The results below come from ``make unit-link_rx JOBS=2`` at seed 1 (random
-initial state, assertions on). Seeds 2 to 9 were also run and passed.
+initial state, assertions on). Seeds 2 to 11 were also run with the same
+binary and passed.
 
 .. table:: Results of make unit-link_rx
 
-   ==============================================  ===========
+   ==============================================  ========================
    Item                                            Result
-   ==============================================  ===========
+   ==============================================  ========================
    Crossings read and checked                      65,979
    Checks (cycles, register reads)                 610,358
-   Lane statuses good / disabled / unlocked        15,552 / 120 / 2,359,404
+   Lane statuses good / disabled / unlocked        15,543 / 120 / 2,359,411
    Lane statuses alignment / crossing-number       40 / 147
-   Lane statuses marker / CRC                      3 / 14
+   Lane statuses marker / CRC                      3 / 16
    Errors                                          0
-   Run time                                        19 s
-   ==============================================  ===========
+   Run time                                        15 s
+   ==============================================  ========================
 
 7. Known Issues
 ===============
 
-* The history rule of section 4 differs from section 5.1 of the Dubreka-CJT
-  Interface, which keeps words taken outside the search in the history. The
-  two differ only when a drop to HUNT follows words 0 or 1 of a frame, and the
-  rule of section 4 then locks one frame later.
+* A new HUNT candidate found in the cycles in which words 0 and 1 of a
+  delivered LOCK_GOOD = 1 candidate are read would overwrite them. This needs
+  the last bad frame before a drop to complete in the read cycle and a marker
+  in the next word. Assertion ``candidate_stable_a`` flags it, and the unit test
+  does not reach it.
 * The read mask of section 4 is not part of the specification. It changes a
   status only for a lane more than four cycles ahead of skew 0.
 * The testbench runs only the default build (36 lanes). Reduced builds are
   linted but not simulated.
 * No lane is driven more than four cycles ahead of skew 0, so the read mask of
-  section 3 is not exercised.
+  section 4 is not exercised.
 * The 16-bit counters are checked at saturation only for LANE_UNLOCKED.
