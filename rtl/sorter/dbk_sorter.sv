@@ -82,18 +82,35 @@ module dbk_sorter
   // Batch stage 1: pairwise compare
   // ==========================================================================
   obj_t [BATCH-1:0] cmp_obj_q;
+  logic [BATCH_PAIRS-1:0] cmp_win_d;
+  // A one-candidate batch has no pairs, and its single placeholder bit is unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [BATCH_PAIRS-1:0] cmp_win_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cmp_valid_q;
   logic [COUNT_W-1:0] cmp_number_q;
+
+  if (BATCH == 1) begin : g_single
+    assign cmp_win_d = '0;
+  end
+
+  for (genvar x = 0; x < BATCH; x++) begin : g_batch_row
+    for (genvar y = x + 1; y < BATCH; y++) begin : g_batch_column
+      assign cmp_win_d[pair_index(
+          BATCH, x, y
+      )] = sort_key(
+          in_batch_i[x].valid, in_batch_i[x].et
+      ) >= sort_key(
+          in_batch_i[y].valid, in_batch_i[y].et
+      );
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int x = 0; x < BATCH; x++) begin
       cmp_obj_q[x] <= in_batch_i[x].valid ? in_batch_i[x] : '0;
-      for (int y = x + 1; y < BATCH; y++) begin
-        cmp_win_q[pair_index(BATCH, x, y)] <= sort_key(in_batch_i[x].valid, in_batch_i[x].et) >=
-            sort_key(in_batch_i[y].valid, in_batch_i[y].et);
-      end
     end
+    cmp_win_q    <= cmp_win_d;
     cmp_number_q <= in_batch_number;
   end
 
@@ -108,23 +125,28 @@ module dbk_sorter
   // ==========================================================================
   // Batch stage 2: rank
   // ==========================================================================
-  obj_t [BATCH-1:0] rank_obj_q;
+  logic [BATCH-1:0][TREE_N-1:0] beaten;
+  logic [BATCH-1:0][RANK_W-1:0] rank_d;
   logic [BATCH-1:0][RANK_W-1:0] rank_q;
+  obj_t [BATCH-1:0] rank_obj_q;
   logic rank_valid_q;
   logic [COUNT_W-1:0] rank_number_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int x = 0; x < BATCH; x++) begin
-      logic [TREE_N-1:0] beaten;
-      beaten = '0;
-      for (int w = 0; w < x; w++) begin
-        beaten[w] = cmp_win_q[pair_index(BATCH, w, x)];
+  for (genvar x = 0; x < BATCH; x++) begin : g_batch_rank
+    for (genvar z = 0; z < TREE_N; z++) begin : g_bit
+      if (z < x) begin : g_earlier
+        assign beaten[x][z] = cmp_win_q[pair_index(BATCH, z, x)];
+      end else if (z > x && z < BATCH) begin : g_later
+        assign beaten[x][z] = !cmp_win_q[pair_index(BATCH, x, z)];
+      end else begin : g_none
+        assign beaten[x][z] = 1'b0;
       end
-      for (int y = x + 1; y < BATCH; y++) begin
-        beaten[y] = !cmp_win_q[pair_index(BATCH, x, y)];
-      end
-      rank_q[x] <= RANK_W'(count_ones(beaten));
     end
+    assign rank_d[x] = RANK_W'(count_ones(beaten[x]));
+  end
+
+  always_ff @(posedge clk_i) begin
+    rank_q        <= rank_d;
     rank_obj_q    <= cmp_obj_q;
     rank_number_q <= cmp_number_q;
   end
@@ -144,15 +166,17 @@ module dbk_sorter
   obj_t [NUM_BATCHES-1:0][KEEP-1:0] hold_q;
   logic hold_last_q;
 
-  always_comb begin
-    sorted = '0;
-    for (int k = 0; k < KEEP; k++) begin
+  for (genvar k = 0; k < KEEP; k++) begin : g_batch_slot
+    always_comb begin
+      sorted[k] = '0;
       for (int x = 0; x < BATCH; x++) begin
         sorted[k] = sorted[k] | ((int'(rank_q[x]) == k) ? rank_obj_q[x] : '0);
       end
     end
   end
 
+  // Batch 0 of the next crossing can be written in the edge where the merge
+  // samples these registers. That is safe because the merge takes the old value.
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < NUM_BATCHES; b++) begin
       if (rank_valid_q && (int'(rank_number_q) == b)) begin
@@ -174,24 +198,39 @@ module dbk_sorter
   // ==========================================================================
   obj_t [MERGE_N-1:0] merge_in;
   obj_t [MERGE_N-1:0] mcmp_obj_q;
+  logic [MERGE_PAIRS-1:0] mcmp_win_d;
+  // Likewise when the whole crossing is one candidate
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [MERGE_PAIRS-1:0] mcmp_win_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic mcmp_valid_q;
 
   assign merge_in = hold_q;
 
+  if (MERGE_N == 1) begin : g_single_merge
+    assign mcmp_win_d = '0;
+  end
+
   // Entries of one sorted batch are already in order, so their pairs are
   // constant and take no comparator.
-  always_ff @(posedge clk_i) begin
-    for (int x = 0; x < MERGE_N; x++) begin
-      for (int y = x + 1; y < MERGE_N; y++) begin
-        if ((x / KEEP) == (y / KEEP)) begin
-          mcmp_win_q[pair_index(MERGE_N, x, y)] <= 1'b1;
-        end else begin
-          mcmp_win_q[pair_index(MERGE_N, x, y)] <= sort_key(merge_in[x].valid, merge_in[x].et) >=
-              sort_key(merge_in[y].valid, merge_in[y].et);
-        end
+  for (genvar x = 0; x < MERGE_N; x++) begin : g_merge_row
+    for (genvar y = x + 1; y < MERGE_N; y++) begin : g_merge_column
+      if ((x / KEEP) == (y / KEEP)) begin : g_same_batch
+        assign mcmp_win_d[pair_index(MERGE_N, x, y)] = 1'b1;
+      end else begin : g_other_batch
+        assign mcmp_win_d[pair_index(
+            MERGE_N, x, y
+        )] = sort_key(
+            merge_in[x].valid, merge_in[x].et
+        ) >= sort_key(
+            merge_in[y].valid, merge_in[y].et
+        );
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mcmp_win_q <= mcmp_win_d;
     mcmp_obj_q <= merge_in;
   end
 
@@ -206,22 +245,27 @@ module dbk_sorter
   // ==========================================================================
   // Merge stage 2: rank
   // ==========================================================================
-  obj_t [MERGE_N-1:0] mrank_obj_q;
+  logic [MERGE_N-1:0][TREE_N-1:0] merge_beaten;
+  logic [MERGE_N-1:0][MERGE_W-1:0] mrank_d;
   logic [MERGE_N-1:0][MERGE_W-1:0] mrank_q;
+  obj_t [MERGE_N-1:0] mrank_obj_q;
   logic mrank_valid_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int x = 0; x < MERGE_N; x++) begin
-      logic [TREE_N-1:0] beaten;
-      beaten = '0;
-      for (int w = 0; w < x; w++) begin
-        beaten[w] = mcmp_win_q[pair_index(MERGE_N, w, x)];
+  for (genvar x = 0; x < MERGE_N; x++) begin : g_merge_rank
+    for (genvar z = 0; z < TREE_N; z++) begin : g_bit
+      if (z < x) begin : g_earlier
+        assign merge_beaten[x][z] = mcmp_win_q[pair_index(MERGE_N, z, x)];
+      end else if (z > x && z < MERGE_N) begin : g_later
+        assign merge_beaten[x][z] = !mcmp_win_q[pair_index(MERGE_N, x, z)];
+      end else begin : g_none
+        assign merge_beaten[x][z] = 1'b0;
       end
-      for (int y = x + 1; y < MERGE_N; y++) begin
-        beaten[y] = !mcmp_win_q[pair_index(MERGE_N, x, y)];
-      end
-      mrank_q[x] <= MERGE_W'(count_ones(beaten));
     end
+    assign mrank_d[x] = MERGE_W'(count_ones(merge_beaten[x]));
+  end
+
+  always_ff @(posedge clk_i) begin
+    mrank_q     <= mrank_d;
     mrank_obj_q <= mcmp_obj_q;
   end
 
@@ -240,9 +284,9 @@ module dbk_sorter
   obj_t [NUM_OUT-1:0] list_q;
   logic out_valid_q;
 
-  always_comb begin
-    list_d = '0;
-    for (int k = 0; k < NUM_OUT; k++) begin
+  for (genvar k = 0; k < NUM_OUT; k++) begin : g_out_slot
+    always_comb begin
+      list_d[k] = '0;
       for (int x = 0; x < MERGE_N; x++) begin
         list_d[k] = list_d[k] | ((int'(mrank_q[x]) == k) ? mrank_obj_q[x] : '0);
       end
@@ -271,9 +315,9 @@ module dbk_sorter
   // ==========================================================================
   logic [MERGE_N-1:0] rank_taken;
 
-  always_comb begin
-    rank_taken = '0;
-    for (int r = 0; r < MERGE_N; r++) begin
+  for (genvar r = 0; r < MERGE_N; r++) begin : g_rank_check
+    always_comb begin
+      rank_taken[r] = 1'b0;
       for (int x = 0; x < MERGE_N; x++) begin
         rank_taken[r] = rank_taken[r] | (int'(mrank_q[x]) == r);
       end

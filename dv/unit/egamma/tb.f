@@ -1,3 +1,2 @@
-rtl/egamma/dbk_egamma_pkg.sv
-rtl/egamma/dbk_egamma.sv
+-f rtl/egamma/egamma.f
 dv/unit/egamma/tb_egamma.sv

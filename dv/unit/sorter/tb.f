@@ -1,3 +1,3 @@
-rtl/sorter/dbk_sorter.sv
+-f rtl/sorter/sorter.f
 dv/unit/sorter/tb_sorter_shape.sv
 dv/unit/sorter/tb_sorter.sv

@@ -20,7 +20,7 @@ module tb_sorter_shape
     output int   checked_o
 );
 
-  // Cycles from the cycle of the last batch to out_valid_o, as documented
+  // Stated latency from the cycle of the last batch to out_valid_o
   localparam int LATENCY = 6;
   localparam int NUM_CAND = BATCH * NUM_BATCHES;
   localparam int NUM_MODES = 8;
@@ -158,10 +158,12 @@ module tb_sorter_shape
       common = OBJ_ET_W'($urandom_range(0, 40));
       for (int t = 0; t < NUM_CAND; t++) candidates[t] = random_object(mode, common);
 
-      // Batches on consecutive cycles, or with single idle cycles between them
+      // Batches on consecutive cycles, with single idle cycles between them, or
+      // spread so that the last one comes just before the next crossing
       slot[0] = 0;
       for (int b = 1; b < NUM_BATCHES; b++) begin
         slot[b] = slot[b-1] + 1 + ((n % 3 == 2) ? int'($urandom_range(1)) : 0);
+        if (n % 5 == 4) slot[b] = (b * (CROSSING_CYCLES - 1)) / (NUM_BATCHES - 1);
       end
 
       aborted = 0;

@@ -1,6 +1,6 @@
 +define+DBK_CORE_ETA=4
 +define+DBK_CORE_PHI=8
 +define+DBK_NUM_OBJECTS=8
-rtl/sorter/dbk_sorter.sv
+-f rtl/sorter/sorter.f
 dv/unit/sorter/tb_sorter_shape.sv
 dv/unit/sorter_small/tb_sorter_small.sv
