@@ -68,6 +68,12 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|state|valid|ready|enable|count|lock|busy|full|empty|"
     r"first|last|commit|pending|toggle|ptr|slot")
+# Reset branches, declarations, functions and checker text are not drawn
+NOT_LOGIC = re.compile(
+    r"DBK_ASSERT|DBK_COVER|\$stable|\$past|\$rose|\$fell|\|->|\|=>|"
+    r"\bfunction\b|\btask\b|!rst_n|rst_ni\)|\bgenvar\b")
+# A drawn line assigns, selects or decides something
+LOGIC_LINE = re.compile(r"(<=|[^=!<>]=[^=])|\bif\s*\(|\bassign\b|\?")
 SKIP_LINE = re.compile(
     r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|"
     r"output|logic|end\b|begin\b|else\s*begin\s*$|\)|\(|assert|cover|\w+\s*:\s*assert)")
@@ -88,7 +94,9 @@ def candidate_lines(unit):
                 if "endif" in line:
                     inside_assert = False
                 continue
-            if SKIP_LINE.match(line) or "DBK_ASSERT" in line or "DBK_COVER" in line:
+            if SKIP_LINE.match(line) or NOT_LOGIC.search(line):
+                continue
+            if not LOGIC_LINE.search(line):
                 continue
             if not any(re.search(pattern, line) for pattern, _ in OPERATORS):
                 continue
