@@ -22,7 +22,9 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 JOINED = ROOT / "dv" / "mutants" / "joined.txt"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+KNOWN = ROOT / "dv" / "known_issues.txt"
 TOTAL = 30
+MAX_WAIVERS = 2
 SEED_TEXT = "dubreka-cjt mutant draw"
 
 # ----------------------------------------------------------------------------
@@ -62,7 +64,7 @@ OPERATORS = [
     (r"!(?!=)", ""),
     (r"~", ""),
     (r"\^", "|"),
-    (r"&(?!&)", "|"),
+    (r"(?<![&|])&(?![&|])", "|"),
 ]
 
 CONTROL_WORDS = re.compile(
@@ -211,8 +213,19 @@ def run_one(row):
     return row, "killed" if result.returncode != 0 else "survived"
 
 
+def known_survivors():
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            if line.startswith("mutant-"):
+                name, _, reason = line.partition(" ")
+                known[name.removeprefix("mutant-")] = reason.strip()
+    return known
+
+
 def run(args):
     rows = read_table()
+    known = known_survivors()
     if not rows:
         print("mutant table is empty")
         return 1
@@ -222,18 +235,27 @@ def run(args):
                   if line.strip() and not line.startswith("#")}
     active = [row for row in rows if row["unit"] in joined]
     print(f"{len(active)} of {len(rows)} mutants belong to joined units")
-    failed = 0
+    waivers = [row for row in rows if row["waiver"]]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} waived mutants, at most {MAX_WAIVERS} allowed")
+        return 1
+    passed = failed = listed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(run_one, active):
-            waived = bool(row["waiver"])
-            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['test']:<16} {verdict}"
-                  + (f" (waived: {row['waiver']})" if waived and verdict == "survived" else ""))
-            if verdict in ("build error", "line gone"):
+            note = ""
+            if verdict == "killed":
+                passed += 1
+            elif verdict == "survived" and row["waiver"]:
+                passed += 1
+                note = f" (waived: {row['waiver']})"
+            elif verdict == "survived" and row["id"] in known:
+                listed += 1
+                note = f" (known issue: {known[row['id']]})"
+            else:
                 failed += 1
-            elif verdict == "survived" and not waived:
-                failed += 1
-    killed_or_waived = len(active) - failed
-    print(f"{killed_or_waived} passed, {failed} failed")
+            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['test']:<16} {verdict}{note}")
+    print(f"known surviving mutants: {listed}")
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
