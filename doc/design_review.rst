@@ -65,7 +65,7 @@ known issues in the README.
      - Medium
      - The cell estimate ignored the flip-flop and mux cost of every written bit in ASAP7.
      - Lane frame buffers moved to register-file macros. The estimate is to be replaced by synthesis figures.
-     - not yet covered (no synthesis figures yet)
+     - make synth-small and make synth-unit, which show the estimate exceeded (631,630 cells at the small build); make synth of the default build not yet run
    * - R9
      - Low
      - RECIP[1] = 65536 needs 17 bits, and the row sum can exceed 16 bits.
