@@ -74,7 +74,7 @@ The figures and the flow are in `syn/README.rst`.
 |---|---|---|---|---|---|
 | Small (4 x 8 core, 7 x 7 jets, 8 objects) | 631,630 | 27 | -127.1 ps (lane CRC) | -1.9 ps (into a register-file macro) | `make synth-small` |
 | Default, `dbk_link_rx` alone | 221,352 | 36 fakeregfile_64x64 | -162.0 ps (lane CRC) | -1.9 ps | `make synth-unit SYN_CONFIG=default UNIT=dbk_link_rx` |
-| Default, every other unit alone | 5,057 to 406,216 per unit | 21 fakeram7_256x256, 5 fakeram7_64x256 | 305.3 ps or more | 0.0 ps or more | `make synth-unit SYN_CONFIG=default UNIT=<module>` |
+| Default, every other unit alone | 5,057 to 1,172,640 per unit | 21 fakeram7_256x256, 5 fakeram7_64x256 | 305.3 ps or more | 0.0 ps or more | `make synth-unit SYN_CONFIG=default UNIT=<module>` |
 
 ## Known issues
 
@@ -82,7 +82,7 @@ The figures and the flow are in `syn/README.rst`.
 - Place and route (`make pnr`) has not been run, and the gate-level simulation of the routed netlist has not been done. Timing at 360 MHz is therefore not signed off.
 - Timing misses 360 MHz in the lane receiver by 162 ps at the slow corner (`make synth-unit SYN_CONFIG=default UNIT=dbk_link_rx`). Its CRC is written as 64 chained one-bit steps and synthesis keeps a chain of about 54 XOR levels. A parallel CRC matrix is the fix and has not been made yet.
 - Hold slack is -1.9 ps at the fast corner from a flip-flop straight into a register-file macro, before any hold repair.
-- The full default build has not been synthesized (`make synth`), and paths between units are untimed. The small build is already 631,630 cells, most of them in `dbk_tower_cal` (236,595), `dbk_jet` and `dbk_egamma`, well above the cell estimate of the architecture.
+- The full default build has not been synthesized (`make synth`), and paths between units are untimed. The units of the default build add up to 2,613,726 cells without the jet sorter, about twice the architecture's estimate of 1.0 to 1.3 million. `dbk_tower_cal` alone is 1,172,640 cells, 740,322 of them in its calibration-table register block. The small build is 631,630 cells, far past the size at which layout must go unit by unit, so the layout plan needs revisiting.
 - `dbk_ctrl` drives the crossing tag through a combinational path with a 12-bit add into `dbk_link_rx`. This path between units has not been timed.
 - The jet sorter of the default build was not synthesized, because `synth-unit` cannot set module parameters. The cluster sorter meets timing alone before layout.
 - Spy recording and playback are tested in the spy unit test only. No top-level test enables playback, and the reference model does not model it.
