@@ -6,44 +6,44 @@ module dbk_top
   import dbk_pkg::*;
 (
     // Core clock and reset
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // Input links
-    input  logic       [NUM_LANES-1:0]             link_valid_i,
-    input  lane_word_t [NUM_LANES-1:0]             link_data_i,
+    input logic       [NUM_LANES-1:0] link_valid_i,
+    input lane_word_t [NUM_LANES-1:0] link_data_i,
 
     // Timing port
-    input  logic                                   bc_strobe_i,
-    input  logic                                   orbit_i,
-    input  logic                                   l1a_i,
-    input  logic                                   ecr_i,
+    input logic bc_strobe_i,
+    input logic orbit_i,
+    input logic l1a_i,
+    input logic ecr_i,
 
     // Output lanes
-    output logic                                   out_valid_o,
-    output logic                                   out_first_o,
-    output lane_word_t [NUM_OUT_LANES-1:0]         out_data_o,
+    output logic                           out_valid_o,
+    output logic                           out_first_o,
+    output lane_word_t [NUM_OUT_LANES-1:0] out_data_o,
 
     // Readout AXI4-Stream
-    output logic       [WORD_W-1:0]                ro_tdata_o,
-    output logic                                   ro_tvalid_o,
-    output logic                                   ro_tlast_o,
-    input  logic                                   ro_tready_i,
-    output logic                                   busy_o,
+    output logic [WORD_W-1:0] ro_tdata_o,
+    output logic              ro_tvalid_o,
+    output logic              ro_tlast_o,
+    input  logic              ro_tready_i,
+    output logic              busy_o,
 
     // APB4 register port
-    input  logic                                   pclk_i,
-    input  logic                                   presetn_i,
-    input  logic                                   psel_i,
-    input  logic                                   penable_i,
-    input  logic                                   pwrite_i,
-    input  logic       [REG_ADDR_W-1:0]            paddr_i,
-    input  logic       [REG_DATA_W-1:0]            pwdata_i,
-    input  logic       [3:0]                       pstrb_i,
-    input  logic       [2:0]                       pprot_i,
-    output logic       [REG_DATA_W-1:0]            prdata_o,
-    output logic                                   pready_o,
-    output logic                                   pslverr_o
+    input  logic                  pclk_i,
+    input  logic                  presetn_i,
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [REG_ADDR_W-1:0] paddr_i,
+    input  logic [REG_DATA_W-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic [REG_DATA_W-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o
 );
 
   `include "dbk_assert.svh"
@@ -67,74 +67,74 @@ module dbk_top
   // --------------------------------------------------------------------------
   // Interconnect
   // --------------------------------------------------------------------------
-  logic                          xing_start;
-  logic       [PHASE_W-1:0]      phase;
-  xing_tag_t                     xing_tag;
-  logic                          acc_valid;
-  logic       [SEQ_W-1:0]        acc_seq;
-  logic       [EVENT_W-1:0]      acc_event;
-  logic                          acc_valid_q;
-  logic       [SEQ_W-1:0]        acc_seq_q;
-  logic       [EVENT_W-1:0]      acc_event_q;
-  logic                          cfg_commit;
-  logic                          cnt_clear;
-  run_state_e                    run_state;
-  reg_req_t                      reg_req;
-  reg_rsp_t                      reg_rsp;
-  reg_rsp_t                      link_rsp;
-  reg_rsp_t                      cal_rsp;
-  reg_rsp_t                      egamma_rsp;
-  reg_rsp_t                      jet_rsp;
-  reg_rsp_t                      pileup_rsp;
-  reg_rsp_t                      esums_rsp;
-  reg_rsp_t                      readout_rsp;
-  reg_rsp_t                      spy_rsp;
+  logic                                             xing_start;
+  logic         [       PHASE_W-1:0]                phase;
+  xing_tag_t                                        xing_tag;
+  logic                                             acc_valid;
+  logic         [         SEQ_W-1:0]                acc_seq;
+  logic         [       EVENT_W-1:0]                acc_event;
+  logic                                             acc_valid_q;
+  logic         [         SEQ_W-1:0]                acc_seq_q;
+  logic         [       EVENT_W-1:0]                acc_event_q;
+  logic                                             cfg_commit;
+  logic                                             cnt_clear;
+  run_state_e                                       run_state;
+  reg_req_t                                         reg_req;
+  reg_rsp_t                                         reg_rsp;
+  reg_rsp_t                                         link_rsp;
+  reg_rsp_t                                         cal_rsp;
+  reg_rsp_t                                         egamma_rsp;
+  reg_rsp_t                                         jet_rsp;
+  reg_rsp_t                                         pileup_rsp;
+  reg_rsp_t                                         esums_rsp;
+  reg_rsp_t                                         readout_rsp;
+  reg_rsp_t                                         spy_rsp;
 
-  logic                          pb_active;
-  logic       [NUM_LANES-1:0]    pb_valid;
-  lane_word_t [NUM_LANES-1:0]    pb_data;
-  logic                          pb_bcn_valid;
-  logic       [7:0]              pb_bcn;
+  logic                                             pb_active;
+  logic         [     NUM_LANES-1:0]                pb_valid;
+  lane_word_t   [     NUM_LANES-1:0]                pb_data;
+  logic                                             pb_bcn_valid;
+  logic         [               7:0]                pb_bcn;
 
-  logic                          align_valid;
-  logic       [WORD_IDX_W-1:0]   align_word;
-  logic                          align_last;
-  lane_word_t [NUM_LANES-1:0]    align_data;
-  lane_mask_t                    align_fail;
-  xing_tag_t                     align_tag;
+  logic                                             align_valid;
+  logic         [    WORD_IDX_W-1:0]                align_word;
+  logic                                             align_last;
+  lane_word_t   [     NUM_LANES-1:0]                align_data;
+  lane_mask_t                                       align_fail;
+  xing_tag_t                                        align_tag;
 
-  logic                          tower_valid;
-  tower_array_t                  towers;
-  xing_tag_t                     tower_tag;
-  lane_mask_t                    tower_fail;
+  logic                                             tower_valid;
+  tower_array_t                                     towers;
+  xing_tag_t                                        tower_tag;
+  lane_mask_t                                       tower_fail;
 
-  logic                          rows_valid;
-  logic       [GROUP_W-1:0]      rows_group;
-  logic                          rows_first;
-  logic                          rows_flush;
-  row_group_t                    rows;
-  xing_tag_t                     rows_tag;
-  lane_mask_t                    rows_fail;
+  logic                                             rows_valid;
+  logic         [       GROUP_W-1:0]                rows_group;
+  logic                                             rows_first;
+  logic                                             rows_flush;
+  row_group_t                                       rows;
+  xing_tag_t                                        rows_tag;
+  lane_mask_t                                       rows_fail;
 
-  logic                          eg_valid;
-  logic                          eg_first;
-  eg_batch_t                     eg_batch;
-  logic                          jet_valid;
-  logic                          jet_first;
-  jet_cand_t  [JET_BATCH-1:0]    jet_cand;
-  jet_batch_t                    jet_batch;
-  logic                                         pu_valid;
-  logic       [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu;
-  logic                          jet_sort_valid;
-  obj_list_t                     jet_list;
-  logic                          eg_sort_valid;
-  obj_list_t                     eg_list;
-  logic                          sums_valid;
-  sums_t                         sums;
+  logic                                             eg_valid;
+  logic                                             eg_first;
+  eg_batch_t                                        eg_batch;
+  logic                                             jet_valid;
+  logic                                             jet_first;
+  jet_cand_t    [     JET_BATCH-1:0]                jet_cand;
+  jet_batch_t                                       jet_batch;
+  logic                                             pu_valid;
+  logic         [ROWS_PER_GROUP-1:0][PU_TERM_W-1:0] pu;
+  logic                                             jet_sort_valid;
+  obj_list_t                                        jet_list;
+  logic                                             eg_sort_valid;
+  obj_list_t                                        eg_list;
+  logic                                             sums_valid;
+  sums_t                                            sums;
 
-  logic                          rec_valid;
-  record_t                       rec;
-  logic       [SEQ_W-1:0]        rec_seq;
+  logic                                             rec_valid;
+  record_t                                          rec;
+  logic         [         SEQ_W-1:0]                rec_seq;
 
   // --------------------------------------------------------------------------
   // Configuration, timing and register bus
