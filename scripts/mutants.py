@@ -70,7 +70,8 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|state|valid|ready|enable|count|lock|busy|full|empty|"
     r"first|last|commit|pending|toggle|ptr|slot")
-# Reset branches, declarations, functions and checker text are not drawn
+# Reset conditions, functions, tasks and checker text are not drawn; the
+# assignments inside a reset branch still are
 NOT_LOGIC = re.compile(
     r"DBK_ASSERT|DBK_COVER|\$stable|\$past|\$rose|\$fell|\|->|\|=>|"
     r"\bfunction\b|\btask\b|!rst_n|rst_ni\)|\bgenvar\b")
