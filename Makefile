@@ -19,7 +19,7 @@ RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all lint test elab mutants regmap-check clean FORCE \
+.PHONY: all lint test elab coverage formal mutants regmap-check clean FORCE \
         $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint test elab
@@ -48,6 +48,14 @@ FORCE:
 # Synthesis and static timing (outside CI)
 # ----------------------------------------------------------------------------
 -include syn/synth.mk
+
+# ----------------------------------------------------------------------------
+# Coverage, formal proofs, parameter sweeps and layout
+# ----------------------------------------------------------------------------
+-include dv/cov/coverage.mk
+-include dv/formal/formal.mk
+-include dv/sweep/sweep.mk
+-include syn/pnr/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Register map agreement between the SV package and the C header
