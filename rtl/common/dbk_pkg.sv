@@ -227,28 +227,71 @@ package dbk_pkg;
   // --------------------------------------------------------------------------
   // CRC-16/CCITT, MSB first
   // --------------------------------------------------------------------------
-  function automatic logic [15:0] crc16_bit(input logic [15:0] crc, input logic data);
-    logic feedback;
-    feedback = crc[15] ^ data;
-    crc16_bit = {crc[14:0], 1'b0} ^ (feedback ? CRC_POLY : 16'h0000);
+  localparam int CRC_W    = 16;
+  localparam int CRC_IN_W = CRC_W + WORD_W;
+
+  typedef logic [CRC_IN_W-1:0] crc_taps_t;
+  typedef crc_taps_t [CRC_W-1:0] crc_matrix_t;
+
+  // Bit-serial reference, evaluated only at elaboration
+  function automatic logic [CRC_W-1:0] crc16_serial(input logic [CRC_W-1:0] crc,
+                                                    input lane_word_t data, input int bits);
+    logic [CRC_W-1:0] next;
+    next = crc;
+    for (int b = bits - 1; b >= 0; b--) begin
+      next = {next[CRC_W-2:0], 1'b0} ^ ((next[CRC_W-1] ^ data[b]) ? CRC_POLY : '0);
+    end
+    return next;
   endfunction
 
-  function automatic logic [15:0] crc16_word64(input logic [15:0] crc, input lane_word_t data);
-    logic [15:0] next;
-    next = crc;
-    for (int b = WORD_W - 1; b >= 0; b--) begin
-      next = crc16_bit(next, data[b]);
+  // Row i marks the bits of {data, crc} whose XOR gives bit i of the CRC after
+  // the top `bits` data bits have been shifted in `words` times
+  function automatic crc_matrix_t crc16_matrix(input int bits, input int words);
+    crc_matrix_t      taps;
+    logic [CRC_W-1:0] column;
+    lane_word_t       data;
+    taps = '0;
+    for (int j = 0; j < CRC_IN_W; j++) begin
+      column = '0;
+      data   = '0;
+      if (j < CRC_W) begin
+        column[j] = 1'b1;
+      end else begin
+        data[j-CRC_W] = 1'b1;
+      end
+      for (int w = 0; w < words; w++) begin
+        column = crc16_serial(column, data, bits);
+      end
+      for (int i = 0; i < CRC_W; i++) begin
+        taps[i][j] = column[i];
+      end
     end
-    crc16_word64 = next;
+    return taps;
   endfunction
 
-  function automatic logic [15:0] crc16_word60(input logic [15:0] crc, input lane_word_t data);
-    logic [15:0] next;
-    next = crc;
-    for (int b = NIBBLE_LSB - 1; b >= 0; b--) begin
-      next = crc16_bit(next, data[b]);
+  localparam crc_matrix_t CRC_TAPS_64 = crc16_matrix(WORD_W, 1);
+  localparam crc_matrix_t CRC_TAPS_60 = crc16_matrix(NIBBLE_LSB, 1);
+
+  // Every CRC in the design goes through this one parallel form
+  function automatic logic [CRC_W-1:0] crc16_apply(input crc_matrix_t taps,
+                                                   input logic [CRC_W-1:0] crc,
+                                                   input lane_word_t data);
+    crc_taps_t inputs;
+    inputs = {data, crc};
+    for (int i = 0; i < CRC_W; i++) begin
+      crc16_apply[i] = ^(taps[i] & inputs);
     end
-    crc16_word60 = next;
+  endfunction
+
+  function automatic logic [CRC_W-1:0] crc16_word64(input logic [CRC_W-1:0] crc,
+                                                    input lane_word_t data);
+    return crc16_apply(CRC_TAPS_64, crc, data);
+  endfunction
+
+  // Bits [63:60] carry the overhead nibble and are left out
+  function automatic logic [CRC_W-1:0] crc16_word60(input logic [CRC_W-1:0] crc,
+                                                    input lane_word_t data);
+    return crc16_apply(CRC_TAPS_60, crc, data);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -12,7 +12,6 @@ package dbk_link_pkg;
   // verilog_format: off
   localparam int NIBBLE_W     = WORD_W - NIBBLE_LSB;
   localparam int TAG_W        = 8;
-  localparam int CRC_W        = 16;
   localparam int POS_W        = WORD_IDX_W;
   localparam int MARKER_WORDS = 3;
   localparam int TAG_WORD_HI  = 3;
@@ -91,13 +90,10 @@ package dbk_link_pkg;
   // --------------------------------------------------------------------------
   // Advances a CRC state over three words of zeros. The HUNT candidate CRC is
   // recovered from a running CRC with this, because CRC-16 is linear.
+  localparam crc_matrix_t CRC_TAPS_SKIP3 = crc16_matrix(WORD_W, MARKER_WORDS);
+
   function automatic logic [CRC_W-1:0] crc16_skip3(input logic [CRC_W-1:0] crc);
-    logic [CRC_W-1:0] next;
-    next = crc;
-    for (int w = 0; w < MARKER_WORDS; w++) begin
-      next = crc16_word64(next, '0);
-    end
-    crc16_skip3 = next;
+    return crc16_apply(CRC_TAPS_SKIP3, crc, '0);
   endfunction
 
 endpackage

@@ -35,8 +35,6 @@ module dbk_out_fmt
   // --------------------------------------------------------------------------
   // Local sizes
   // --------------------------------------------------------------------------
-  localparam int CRC_W          = 16;
-  localparam int TAPS_W         = CRC_W + WORD_W;
   localparam int OBJ_W          = $bits(obj_t);
   localparam int OBJ_SLOTS      = OUT_EG_SLOT - OUT_JET_SLOT;
   localparam int OUT_SLOTS      = NUM_OUT_LANES * OUT_SLOTS_PER_LANE;
@@ -67,46 +65,7 @@ module dbk_out_fmt
   localparam int HDR_SAT_BIT    = 4;
   localparam int HDR_MARKER_LSB = 52;
 
-  typedef logic [TAPS_W-1:0] crc_taps_t;
   typedef logic [OBJ_W-1:0] slot_t;
-
-  // --------------------------------------------------------------------------
-  // Parallel CRC matrix
-  // --------------------------------------------------------------------------
-  // Row i lists the bits of {data, crc} that feed bit i of the CRC after one
-  // 64-bit word. It is derived from the bit-serial function at elaboration.
-  function automatic crc_taps_t [CRC_W-1:0] crc_matrix();
-    crc_taps_t  [CRC_W-1:0] taps;
-    logic       [CRC_W-1:0] state;
-    lane_word_t             data;
-    logic       [CRC_W-1:0] column;
-    taps = '0;
-    for (int j = 0; j < TAPS_W; j++) begin
-      state = '0;
-      data  = '0;
-      if (j < CRC_W) begin
-        state[j] = 1'b1;
-      end else begin
-        data[j-CRC_W] = 1'b1;
-      end
-      column = crc16_word64(state, data);
-      for (int i = 0; i < CRC_W; i++) begin
-        taps[i][j] = column[i];
-      end
-    end
-    return taps;
-  endfunction
-
-  localparam crc_taps_t [CRC_W-1:0] CRC_TAPS = crc_matrix();
-
-  function automatic logic [CRC_W-1:0] crc_update(input logic [CRC_W-1:0] crc,
-                                                  input lane_word_t data);
-    crc_taps_t inputs;
-    inputs = {data, crc};
-    for (int i = 0; i < CRC_W; i++) begin
-      crc_update[i] = ^(CRC_TAPS[i] & inputs);
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Crossing tags in flight
@@ -349,7 +308,7 @@ module dbk_out_fmt
   always_ff @(posedge clk_i) begin
     if (emit_q) begin
       for (int k = 0; k < NUM_OUT_LANES; k++) begin
-        crc_q[k] <= crc_update((word_q == '0) ? CRC_INIT : crc_q[k], word_d[k]);
+        crc_q[k] <= crc16_word64((word_q == '0) ? CRC_INIT : crc_q[k], word_d[k]);
       end
     end
   end
