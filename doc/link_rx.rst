@@ -47,6 +47,7 @@ The table below counts cycles from the pin cycle c of the crossing strobe, so
    ===================================================  ======================
    Event                                                Cycle
    ===================================================  ======================
+   ``xing_tag_i`` of the crossing, registered upstream  c + 2
    Word w of a lane with skew d at the pins             c + d + w
    Last pin word seen by the read of the crossing       c + AL - 4
    First pin word framed in HUNT after a lock drop      c + AL - 2

@@ -300,9 +300,21 @@ module dbk_timing
   assign data_bcn_high = bcn_cur + length_minus_offset_q;
   assign data_borrow = data_bcn_low[BCN_W];
 
-  assign xing_tag_o.bcn = data_borrow ? data_bcn_high : data_bcn_low[BCN_W-1:0];
-  assign xing_tag_o.orbit = data_borrow ? orbit_cur_before : orbit_cur;
-  assign xing_tag_o.seq = seq_q;
+  // The tag leaves a register and is valid from the cycle after xing_start_o
+  // until the next start, so the subtraction stays inside this unit.
+  xing_tag_t xing_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xing_tag_q <= '0;
+    end else if (xing_start) begin
+      xing_tag_q.bcn   <= data_borrow ? data_bcn_high : data_bcn_low[BCN_W-1:0];
+      xing_tag_q.orbit <= data_borrow ? orbit_cur_before : orbit_cur;
+      xing_tag_q.seq   <= seq_q;
+    end
+  end
+
+  assign xing_tag_o = xing_tag_q;
 
   // --------------------------------------------------------------------------
   // Accepts and event counter

@@ -68,24 +68,48 @@ module dbk_link_rx
   logic      [    TAG_W-1:0] expected_ring_q[TAG_ENTRIES];
   logic      [TAG_IDX_W-1:0] tag_wr_q;
   logic      [TAG_IDX_W-1:0] pb_idx;
+  logic                      tag_load_q;
+  logic      [TAG_IDX_W-1:0] tag_load_idx_q;
+  logic                      pb_load_q;
+  logic      [TAG_IDX_W-1:0] pb_load_idx_q;
+  logic      [    TAG_W-1:0] pb_load_bcn_q;
 
   assign pb_idx = xing_start_i ? tag_wr_q : tag_wr_q - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_wr_q <= '0;
-    end else if (xing_start_i) begin
-      tag_wr_q <= tag_wr_q + 1'b1;
+      tag_wr_q       <= '0;
+      tag_load_q     <= 1'b0;
+      tag_load_idx_q <= '0;
+      pb_load_q      <= 1'b0;
+      pb_load_idx_q  <= '0;
+      pb_load_bcn_q  <= '0;
+    end else begin
+      if (xing_start_i) begin
+        tag_wr_q <= tag_wr_q + 1'b1;
+      end
+      tag_load_q     <= xing_start_i;
+      tag_load_idx_q <= tag_wr_q;
+      pb_load_q      <= 1'b0;
+      if (pb_active_i && pb_bcn_valid_i) begin
+        pb_load_q     <= 1'b1;
+        pb_load_idx_q <= pb_idx;
+        pb_load_bcn_q <= pb_bcn_i;
+      end
     end
   end
 
+  // The ring is written a cycle late, because xing_tag_i is registered at its
+  // source and follows xing_start_i by one cycle. Playback numbers are delayed
+  // with it and win over the tag. An entry is first read ALIGN_LATENCY -
+  // DECISION_LEAD + 1 cycles after its start.
   always_ff @(posedge clk_i) begin
-    if (xing_start_i) begin
-      tag_ring_q[tag_wr_q]      <= xing_tag_i;
-      expected_ring_q[tag_wr_q] <= xing_tag_i.bcn[TAG_W-1:0];
+    if (tag_load_q) begin
+      tag_ring_q[tag_load_idx_q]      <= xing_tag_i;
+      expected_ring_q[tag_load_idx_q] <= xing_tag_i.bcn[TAG_W-1:0];
     end
-    if (pb_active_i && pb_bcn_valid_i) begin
-      expected_ring_q[pb_idx] <= pb_bcn_i;
+    if (pb_load_q) begin
+      expected_ring_q[pb_load_idx_q] <= pb_load_bcn_q;
     end
   end
 
@@ -222,6 +246,9 @@ module dbk_link_rx
   // Assertions
   // ==========================================================================
   `DBK_ASSERT(tap_in_line_a, tap < DELAY_STAGES, clk_i, rst_ni)
+  `DBK_ASSERT(tag_loaded_before_read_a,
+              delay_valid_q[tap] |-> !(tag_load_q && (tag_load_idx_q == delay_idx_q[tap])),
+              clk_i, rst_ni)
   `DBK_ASSERT(last_is_word8_a,
               align_last_o |-> (align_valid_o && (align_word_o == WORD_IDX_W'(LAST_WORD))), clk_i,
               rst_ni)

@@ -263,6 +263,11 @@ module tb_ctrl;
   bit         e_commit;
   bit         e_tag_checked;
   bit         e_length_window;
+  bit         tag_due;
+  xing_tag_t  tag_expected;
+  bit         tag_expected_checked;
+  bit         tag_expected_window;
+  int         tag_checks = 0;
 
   // An ORBIT_LENGTH write acts from some crossing between its issue and its
   // response. In that window each crossing may follow the old or the new
@@ -464,20 +469,30 @@ module tb_ctrl;
       checks++;
       if (xing_start !== e_start)
         fail($sformatf("xing_start %0b, expected %0b", xing_start, e_start));
-      if (xing_start && e_start) begin
-        if (xing_tag.seq !== e_tag.seq)
-          fail($sformatf("seq %0d, expected %0d", xing_tag.seq, e_tag.seq));
-        if (e_tag_checked && (xing_tag.bcn !== e_tag.bcn || xing_tag.orbit !== e_tag.orbit)) begin
+      // The tag is registered at its source and is checked in the cycle
+      // after the crossing start
+      if (tag_due) begin
+        tag_checks++;
+        if (xing_tag.seq !== tag_expected.seq)
+          fail($sformatf("seq %0d, expected %0d", xing_tag.seq, tag_expected.seq));
+        if (tag_expected_checked &&
+            (xing_tag.bcn !== tag_expected.bcn || xing_tag.orbit !== tag_expected.orbit)) begin
           fail($sformatf(
                "data bcn/orbit %0d/%0d, expected %0d/%0d",
                xing_tag.bcn,
                xing_tag.orbit,
-               e_tag.bcn,
-               e_tag.orbit
+               tag_expected.bcn,
+               tag_expected.orbit
                ));
         end
+        if (tag_expected_window) length_window_check();
+      end
+      tag_due = xing_start && e_start;
+      tag_expected = e_tag;
+      tag_expected_checked = e_tag_checked;
+      tag_expected_window = e_length_window;
+      if (xing_start && e_start) begin
         if (phase !== '0) fail("phase not 0 at crossing start");
-        if (e_length_window) length_window_check();
       end
       if (acc_valid !== e_acc) fail($sformatf("acc_valid %0b, expected %0b", acc_valid, e_acc));
       if (acc_valid && e_acc) begin
@@ -490,6 +505,8 @@ module tb_ctrl;
       if (run_state !== run_delayed[1] && !m_command_open) begin
         fail($sformatf("run state %0d, expected %0d", run_state, run_delayed[1]));
       end
+    end else begin
+      tag_due = 0;
     end
 
     // Model the pins sampled at this edge
@@ -1139,8 +1156,9 @@ module tb_ctrl;
     start_timing(16, 2);
     test_glitches();
 
-    $display("checks %0d, crossings %0d, accepts %0d, errors %0d", checks, m_crossings, m_accepts,
-             errors);
+    if (tag_checks < m_crossings / 2) fail($sformatf("only %0d tags checked", tag_checks));
+    $display("checks %0d, crossings %0d, tags %0d, accepts %0d, errors %0d", checks, m_crossings,
+             tag_checks, m_accepts, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -706,7 +706,9 @@ module tb_link_rx;
     end
     pb_active    = play_on[cyc];
     xing_start   = (start_at[cyc] != 0);
-    xing_tag     = xing_start ? xing_tags[start_at[cyc]-1] : xing_tag_t'({$urandom, $urandom});
+    // The tag arrives registered, one cycle after its start
+    xing_tag     = (cyc > 0 && start_at[cyc-1] != 0) ? xing_tags[start_at[cyc-1]-1] :
+                   xing_tag_t'({$urandom, $urandom});
     pb_bcn_valid = (pb_bcn_at[cyc] != 0);
     pb_bcn       = pb_bcn_valid ? 8'(pb_bcn_at[cyc] - 1) : 8'($urandom);
     cfg_commit   = commit_at[cyc];
