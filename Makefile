@@ -12,32 +12,51 @@ PYTHON     ?= python3
 COMMON_F   := rtl/common/common.f
 TOP_F      := rtl/dbk_top.f
 
+# Every simulation model is built once with line, branch and user coverage,
+# and make test and make coverage share it.
+COVERAGE   ?= 1
+MODEL_JOBS ?= $(if $(filter 1,$(JOBS)),1,2)
+COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j $(JOBS) \
-              -CFLAGS -O1 --output-split 20000
+              --x-assign unique --x-initial unique \
+              -CFLAGS -O1 --output-split 20000 $(COV_FLAGS)
 RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# A change of the model flags rebuilds every model
+MODEL_STAMP := $(BUILD)/model_flags.txt
+$(shell mkdir -p $(BUILD) && (echo '$(SIM_FLAGS)' | cmp -s - $(MODEL_STAMP) \
+          || echo '$(SIM_FLAGS)' > $(MODEL_STAMP)))
+
+RTL_SOURCES  := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)
+UNIT_SOURCES := $(wildcard dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 
-.PHONY: all lint test elab coverage formal mutants regmap-check clean FORCE \
-        $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all lint test models list-tests list-models elab coverage formal mutants regmap-check \
+        clean $(addprefix unit-,$(UNIT_TESTS))
 
 all: lint test elab
 
 # ----------------------------------------------------------------------------
 # Unit tests: dv/unit/<name>/tb.f with top module tb_<name>
 # ----------------------------------------------------------------------------
-$(BUILD)/unit/%/Vtb: dv/unit/%/tb.f FORCE
-	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) -f $(COMMON_F) -f $< \
+UNIT_MODELS := $(foreach test,$(UNIT_TESTS),$(BUILD)/unit/$(test)/Vtb)
+$(foreach test,$(UNIT_TESTS),$(eval MODEL_unit-$(test) := $(BUILD)/unit/$(test)/Vtb))
+
+$(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(UNIT_SOURCES) $(RTL_SOURCES) $(MODEL_STAMP)
+	@mkdir -p $(@D) && rm -f $@
+	$(VERILATOR) $(SIM_FLAGS) -j $(MODEL_JOBS) -f $(COMMON_F) -f $< \
 	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
-$(addprefix unit-,$(UNIT_TESTS)): unit-%: $(BUILD)/unit/%/Vtb
-	cd $(BUILD)/unit/$* && ./Vtb $(RUN_FLAGS) > sim.log 2>&1; rc=$$?; \
+# RUN_ONLY=1 runs a test on the model already built and never starts a build,
+# so that parallel tests cannot build one model twice at the same time.
+$(addprefix unit-,$(UNIT_TESTS)): unit-%: $(if $(RUN_ONLY),,$(BUILD)/unit/%/Vtb)
+	@test -x $(BUILD)/unit/$*/Vtb || { echo "model $(BUILD)/unit/$*/Vtb missing"; exit 1; }
+	@rm -f $(BUILD)/unit/$*/coverage.dat
+	cd $(BUILD)/unit/$* && ./Vtb $(RUN_FLAGS) +verilator+coverage+file+coverage.dat \
+	  > sim.log 2>&1; rc=$$?; \
 	  tail -5 sim.log; grep -q "^TEST PASSED" sim.log && [ $$rc -eq 0 ]
-
-FORCE:
 
 # ----------------------------------------------------------------------------
 # Top-level tests
@@ -66,8 +85,19 @@ regmap-check:
 # ----------------------------------------------------------------------------
 # Aggregate targets
 # ----------------------------------------------------------------------------
+TEST_TARGETS := $(TOP_TESTS) $(addprefix unit-,$(UNIT_TESTS)) regmap-check
+
+models: $(TOP_MODELS) $(UNIT_MODELS)
+
 test:
-	bash scripts/run_tests.sh regmap-check $(addprefix unit-,$(UNIT_TESTS)) $(TOP_TESTS)
+	JOBS=$(JOBS) bash scripts/run_tests.sh $(TEST_TARGETS)
+
+# Print the test and model lists for scripts
+list-tests:
+	@echo $(TEST_TARGETS)
+
+list-models:
+	@echo $(sort $(foreach target,$(TARGETS),$(MODEL_$(target))))
 
 lint:
 	bash scripts/lint.sh

@@ -1,30 +1,138 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_tests.sh : run make test targets and print the totals
+# run_tests.sh : build the models once, run tests in parallel
 # ============================================================================
 set -u
 cd "$(dirname "$0")/.."
 
+jobs=${JOBS:-$(nproc)}
+build=${BUILD:-build}
 known_file=dv/known_issues.txt
+results=${build}/results
+times_file=${build}/test_times.txt
+
+# With --missing-coverage only the tests without fresh coverage data run
+missing_only=0
+if [ "${1:-}" = "--missing-coverage" ]; then
+  missing_only=1
+  shift
+fi
+targets=("$@")
+
+mkdir -p "$results"
+
+# ----------------------------------------------------------------------------
+# Models
+# ----------------------------------------------------------------------------
+build_start=$(date +%s)
+models=$(make --no-print-directory -s list-models TARGETS="${targets[*]}")
+build_status=0
+if [ -n "$models" ]; then
+  # shellcheck disable=SC2086
+  make --no-print-directory -k -j "$jobs" JOBS="$jobs" $models > "${build}/models.log" 2>&1
+  build_status=$?
+fi
+build_seconds=$(($(date +%s) - build_start))
+echo "models built in ${build_seconds} s with ${jobs} jobs (log ${build}/models.log)"
+if [ "$build_status" -ne 0 ]; then
+  echo "model build failed, tests without a model will fail:"
+  grep -E "^make.*Error|%Error" "${build}/models.log" | head -20
+fi
+
+coverage_file() {
+  case "$1" in
+    unit-*) echo "${build}/unit/${1#unit-}/coverage.dat" ;;
+    top-*) echo "${build}/top/${1#top-}/coverage.dat" ;;
+    *) echo "" ;;
+  esac
+}
+
+model_file() {
+  case "$1" in
+    unit-*) echo "${build}/unit/${1#unit-}/Vtb" ;;
+    top-*) ls -t "${build}"/top/*/Vtb_top 2> /dev/null | head -1 ;;
+    *) echo "" ;;
+  esac
+}
+
+if [ "$missing_only" -eq 1 ]; then
+  selected=()
+  for target in "${targets[@]}"; do
+    data=$(coverage_file "$target")
+    model=$(model_file "$target")
+    if [ -z "$data" ] || [ ! -f "$data" ] || [ -z "$model" ] || [ "$model" -nt "$data" ]; then
+      selected+=("$target")
+    fi
+  done
+  targets=("${selected[@]+"${selected[@]}"}")
+  echo "${#targets[@]} tests need coverage data"
+fi
+
+# ----------------------------------------------------------------------------
+# Tests, longest first by the times of the last run
+# ----------------------------------------------------------------------------
+ordered=()
+if [ ${#targets[@]} -gt 0 ]; then
+  mapfile -t ordered < <(
+    for target in "${targets[@]}"; do
+      seconds=$(awk -v name="$target" '$1 == name { print $2 }' "$times_file" 2> /dev/null)
+      echo "${seconds:-100000} ${target}"
+    done | sort -s -k1,1nr | awk '{ print $2 }'
+  )
+fi
+
+run_one() {
+  local target=$1
+  local start
+  local status
+  start=$(date +%s)
+  rm -f "${results}/${target}.status"
+  make --no-print-directory RUN_ONLY=1 "$target" > "${results}/${target}.log" 2>&1
+  status=$?
+  echo "${status} $(($(date +%s) - start))" > "${results}/${target}.status"
+}
+export -f run_one
+export results
+
+run_start=$(date +%s)
+if [ ${#ordered[@]} -gt 0 ]; then
+  printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+fi
+run_seconds=$(($(date +%s) - run_start))
+
+# ----------------------------------------------------------------------------
+# Results in the order given
+# ----------------------------------------------------------------------------
 passed=0
 failed=0
 known=0
 failures=()
+touch "$times_file"
+for target in "${targets[@]+"${targets[@]}"}"; do
+  status=1
+  seconds=0
+  if [ -f "${results}/${target}.status" ]; then
+    read -r status seconds < "${results}/${target}.status"
+  fi
+  awk -v name="$target" '$1 != name' "$times_file" > "${times_file}.new"
+  echo "${target} ${seconds}" >> "${times_file}.new"
+  mv "${times_file}.new" "$times_file"
 
-for target in "$@"; do
-  if make --no-print-directory "$target" > /dev/null 2> >(tail -20 >&2); then
-    echo "PASS ${target}"
+  if [ "$status" -eq 0 ]; then
+    echo "PASS ${target} (${seconds} s)"
     passed=$((passed + 1))
   elif [ -f "$known_file" ] && grep -q "^${target} " "$known_file"; then
     echo "KNOWN-FAIL ${target} (listed in ${known_file})"
     known=$((known + 1))
   else
-    echo "FAIL ${target}"
+    echo "FAIL ${target} (log ${results}/${target}.log)"
+    tail -20 "${results}/${target}.log" 2> /dev/null | sed 's/^/  /'
     failed=$((failed + 1))
     failures+=("$target")
   fi
 done
 
+echo "tests ran in ${run_seconds} s with ${jobs} jobs"
 [ ${#failures[@]} -gt 0 ] && echo "failed: ${failures[*]}"
 echo "known failures: ${known}"
 echo "${passed} passed, ${failed} failed"

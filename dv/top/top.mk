@@ -4,12 +4,16 @@
 
 TOP_TB_F       := dv/top/tb.f
 TOP_CHECKER    := dv/model/check.py
+TOP_COV_F      := dv/cov/cov.f
 TOP_SOURCES    := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) \
-                  $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.f)
+                  $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.f) \
+                  $(wildcard dv/cov/*.sv dv/cov/*.svh dv/cov/*.f)
 
 TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log tb.log sim.log
 TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small
-TOP_TESTS      := $(addprefix top-,$(TOP_TEST_NAMES)) model-selftest
+TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
+TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
+TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
 
 # ----------------------------------------------------------------------------
 # Build configurations
@@ -27,11 +31,14 @@ TOP_ARGS_timing     := +pclk_same
 model-selftest:
 	$(PYTHON) dv/model/selftest.py
 
-top-build: $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
+top-build: $(TOP_MODELS)
 
-$(BUILD)/top/%/Vtb_top: $(TOP_SOURCES)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(SIM_FLAGS) --timescale 1ps/1ps $(TOP_DEFINES_$*) -f $(TOP_F) -f $(TOP_TB_F) \
+# The default model is the longest build, so it gets every job
+$(BUILD)/top/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
+	@mkdir -p $(@D) && rm -f $@
+	$(VERILATOR) $(SIM_FLAGS) -j $(if $(filter default,$*),$(JOBS),$(MODEL_JOBS)) \
+	  --timescale 1ps/1ps $(TOP_DEFINES_$*) -f $(TOP_F) -f $(TOP_TB_F) \
+	  $(addprefix -f ,$(wildcard $(TOP_COV_F))) \
 	  --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
@@ -39,10 +46,13 @@ $(BUILD)/top/%/Vtb_top: $(TOP_SOURCES)
 # Tests: the simulation must pass, then the reference model must agree
 # ----------------------------------------------------------------------------
 define TOP_TEST_RULE
-top-$(1): $(BUILD)/top/$(2)/Vtb_top
+MODEL_top-$(1) := $(BUILD)/top/$(2)/Vtb_top
+top-$(1): $(if $(RUN_ONLY),,$(BUILD)/top/$(2)/Vtb_top)
+	@test -x $(BUILD)/top/$(2)/Vtb_top || { echo "model $(BUILD)/top/$(2)/Vtb_top missing"; exit 1; }
 	@mkdir -p $(BUILD)/top/$(1)
-	@rm -f $(addprefix $(BUILD)/top/$(1)/,$(TOP_LOGS))
+	@rm -f $(addprefix $(BUILD)/top/$(1)/,$(TOP_LOGS) coverage.dat)
 	$(BUILD)/top/$(2)/Vtb_top $(RUN_FLAGS) +test=$(1) +outdir=$(BUILD)/top/$(1) +seed=$(SEED) \
+	  +verilator+coverage+file+$(BUILD)/top/$(1)/coverage.dat \
 	  $(TOP_ARGS_$(1)) > $(BUILD)/top/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  tail -5 $(BUILD)/top/$(1)/sim.log; \
 	  grep -q "^TEST PASSED" $(BUILD)/top/$(1)/sim.log && [ $$$$rc -eq 0 ]
