@@ -1,0 +1,194 @@
+..
+   ==========================================================================
+   test_plan.rst : verification plan, coverage targets and cover points
+   ==========================================================================
+
+############################
+Dubreka-CJT Test Plan
+############################
+
+1. Verification Approach
+========================
+
+The block is verified by self-checking unit testbenches under ``dv/unit`` and
+one top-level testbench under ``dv/top``. Every top-level test is checked
+crossing by crossing against the transaction-level reference model in
+``dv/model``, which is written from the specification. Expected values never
+come from the design.
+
+Every simulation model is built once, with Verilator line, branch and user
+coverage, and ``make test`` and ``make coverage`` share these models. The
+build makes one model per unit test and two top-level models, the default
+build and the small build (CORE_ETA = 4, CORE_PHI = 8, JET_WINDOW = 7,
+NUM_OBJECTS = 8). The tests then run in parallel, ``JOBS`` at a time, longest
+first by the times of the previous run.
+
+2. Coverage Targets
+===================
+
+``make coverage`` merges the coverage data of every unit and top-level test and
+checks the targets below. Tests whose data is missing or older than their model
+are run first, and a test that still leaves no data fails the target.
+
+.. table:: Coverage targets of make coverage
+
+   ====================  ===========================================================
+   Metric                Target
+   ====================  ===========================================================
+   RTL lines             At least 90% of the lines of ``rtl/**`` in a line or
+                         branch point
+   RTL branches          At least 90% of the if and else arms, conditional-operator
+                         arms and case items of ``rtl/**``
+   Cover points          Every cover point of section 3 hit at least once
+   ====================  ===========================================================
+
+A line or branch counts as hit when any instance of its module hit it in any
+test. Testbench code and the cover modules are not counted. Toggle coverage
+is not collected, because the wide buses of the default build (the tower array
+and the 2,304-bit input spy row) make the instrumented model far larger and
+slower to build.
+
+Exclusions are listed in ``dv/cov/exclusions.txt``, one line each, with the
+file, the exact source text of the line and the reason. A line that no longer
+matches its source text fails the target, and no whole module can be excluded.
+The report goes to ``build/cov/report.txt``, the uncovered lines and branches
+to ``build/cov/uncovered.txt``, and annotated sources to ``build/cov/annotate``.
+
+3. Cover Points
+===============
+
+Every cover point is an SVA ``cover property`` in one of the cover modules
+``dbk_cov_data`` and ``dbk_cov_ctrl`` (``dv/cov``), which are bound into
+``dbk_top`` in both top-level models. ``make coverage`` reads the hit count
+of each point named in the first column of the table below from the merged
+coverage data, and fails when a point is missing or was never hit.
+
+3.1 Data path
+-------------
+
+The cover points of the trigger path and the readout are listed below.
+
+.. table:: Data-path cover points
+
+   ===========================  =============================================  ==============  ================
+   Cover point                  What it shows                                  Module          Hit by
+   ===========================  =============================================  ==============  ================
+   ``cp_eg_plateau``            An e/gamma seed with an equal EM neighbour     dbk_cov_data    top-corners
+                                later in raster order (plateau, one object)
+   ``cp_eg_halo_max``           A halo tower beating its 3x3 neighbours next   dbk_cov_data    top-corners
+                                to a core tower above the seed threshold
+   ``cp_eg_saturated``          An e/gamma candidate with a saturated tower    dbk_cov_data    top-corners
+   ``cp_jet_plateau``           A jet seed with an equal 3x3 sum to its right  dbk_cov_data    top-corners
+                                or below (plateau, one object)
+   ``cp_jet_saturated``         A jet candidate with a saturated tower         dbk_cov_data    top-corners
+   ``cp_sums_tower_saturated``  Sum flags set by a saturated tower while the   dbk_cov_data    top-corners
+                                scalar sum is in range
+   ``cp_sums_ht_saturated``     HT flagged as saturated                        dbk_cov_data    top-corners
+   ``cp_lane_disabled``         A crossing with a disabled lane                dbk_cov_data    top-corners
+   ``cp_lane_unlocked``         A crossing failed by an unlocked lane          dbk_cov_data    top-corners
+   ``cp_lane_align``            A crossing failed by an alignment error        dbk_cov_data    top-corners
+   ``cp_lane_bcn``              A crossing failed by a crossing-number error   dbk_cov_data    top-corners
+   ``cp_lane_marker``           A crossing failed by a marker error            dbk_cov_data    top-corners
+   ``cp_lane_crc``              A crossing failed by a CRC error               dbk_cov_data    top-corners
+   ``cp_lane_crc_relock``       A lane that lost lock after a CRC error in a   dbk_cov_data    top-corners
+                                run locks again while RUNNING
+   ``cp_window_wrap``           A readout window read across the 512-row wrap  dbk_cov_data    top-corners
+                                of the latency buffer
+   ``cp_derand_full_drop``      An accept dropped because no derandomizer      dbk_cov_data    top-derand_full
+                                slot was free
+   ``cp_busy_set``              ``busy_o`` asserted                            dbk_cov_data    top-derand_full
+   ``cp_busy_clear``            ``busy_o`` released after the sink recovered   dbk_cov_data    top-derand_full
+   ===========================  =============================================  ==============  ================
+
+3.2 Control, timing and spies
+-----------------------------
+
+The cover points of the register port, the run states, the timing port and the
+spies are listed below. A PSLVERR cause is counted only when the core is out of
+reset, except for the core-reset cause itself.
+
+.. table:: Control cover points
+
+   ===============================  ============================================  ==============  ================
+   Cover point                      What it shows                                 Module          Hit by
+   ===============================  ============================================  ==============  ================
+   ``cp_run_idle_starting``         Run state IDLE to STARTING                    dbk_cov_ctrl    top-smoke
+   ``cp_run_starting_running``      Run state STARTING to RUNNING                 dbk_cov_ctrl    top-smoke
+   ``cp_run_running_stopping``      Run state RUNNING to STOPPING                 dbk_cov_ctrl    top-smoke
+   ``cp_run_stopping_idle``         Run state STOPPING to IDLE                    dbk_cov_ctrl    top-smoke
+   ``cp_copy_idle``                 Physics copy at an orbit boundary in IDLE     dbk_cov_ctrl    top-smoke
+   ``cp_copy_starting``             Physics copy at the first boundary in         dbk_cov_ctrl    top-smoke
+                                    STARTING
+   ``cp_accept_orbit_ecr``          Accept, orbit marker and event-counter reset  dbk_cov_ctrl    top-timing
+                                    taken in one crossing of a run
+   ``cp_pslverr_unmapped``          PSLVERR for a read of an unlisted address     dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_read_only``         PSLVERR for a write to a read-only register   dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_physics_run``       PSLVERR for a physics write outside IDLE      dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_orbit_run``         PSLVERR for ORBIT_LENGTH or STROBE_CONFIRM    dbk_cov_ctrl    top-smoke
+                                    written outside IDLE
+   ``cp_pslverr_range``             PSLVERR for a value outside its range         dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_start``             PSLVERR for START outside IDLE                dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_stop``              PSLVERR for STOP outside RUNNING              dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_in_window``         PSLVERR for an input spy window access while  dbk_cov_ctrl    top-smoke
+                                    the spy is armed or playback is on
+   ``cp_pslverr_out_window``        PSLVERR for an output spy window access       dbk_cov_ctrl    not yet hit
+                                    while the output spy is armed
+   ``cp_pslverr_arm_in_playback``   PSLVERR for arming the input spy during       dbk_cov_ctrl    not yet hit
+                                    playback
+   ``cp_pslverr_playback_armed``    PSLVERR for enabling playback while the       dbk_cov_ctrl    top-smoke
+                                    input spy is armed
+   ``cp_pslverr_core_reset``        PSLVERR for an access while the core is in    dbk_cov_ctrl    top-resets
+                                    reset
+   ``cp_spy_in_command``            Input spy triggered by SPY_CONTROL            dbk_cov_ctrl    top-smoke
+   ``cp_spy_in_accept``             Input spy triggered by an accept              dbk_cov_ctrl    not yet hit
+   ``cp_spy_in_lane_failure``       Input spy triggered by a lane failure         dbk_cov_ctrl    not yet hit
+   ``cp_spy_in_bcn``                Input spy triggered by its crossing number    dbk_cov_ctrl    not yet hit
+   ``cp_spy_in_stopped``            Input spy stopped after its post-trigger      dbk_cov_ctrl    top-smoke
+                                    crossings
+   ``cp_spy_out_command``           Output spy triggered by SPY_CONTROL           dbk_cov_ctrl    not yet hit
+   ``cp_spy_out_accept``            Output spy triggered by an accept             dbk_cov_ctrl    not yet hit
+   ``cp_spy_out_lane_failure``      Output spy triggered by a lane failure        dbk_cov_ctrl    not yet hit
+   ``cp_spy_out_bcn``               Output spy triggered by its crossing number   dbk_cov_ctrl    not yet hit
+   ``cp_spy_out_stopped``           Output spy stopped after its post-trigger     dbk_cov_ctrl    not yet hit
+                                    crossings
+   ``cp_playback_start``            Playback started                              dbk_cov_ctrl    not yet hit
+   ``cp_playback_bcn``              Played crossing number taken from lane 0      dbk_cov_ctrl    not yet hit
+   ``cp_playback_stop``             Playback stopped                              dbk_cov_ctrl    not yet hit
+   ===============================  ============================================  ==============  ================
+
+4. Top-Level Corner Scenario
+============================
+
+The scenario ``corners`` (make target ``top-corners``, default build) drives
+the data-path corners of the requirements in one run. During the run the PHY
+model holds directed tower arrays for a few crossings each, in this order:
+
+* three plateaus of equal towers (a 5x5 EM block, a 2x2 EM block and a 3x3
+  block of both layers), each of which must give exactly one cluster and one jet;
+* EM maxima in the halo row or column next to the core on all four sides, each
+  beside a core tower one count lower, and a hadronic block in the halo;
+* single saturated EM and hadronic towers in the core;
+* every tower saturated in both layers, which clamps every sum.
+
+Random crossings follow, with a CRC error on LOCK_BAD consecutive frames of
+one lane (loss of lock and relock), single marker, crossing-number and CRC
+errors on three other lanes, one disabled lane, and a slip of three words on a
+lane at the largest skew, which leaves it late for every later read. Two
+accepts are timed so that their three-crossing windows cross the 512-row wrap
+of the latency buffer. Accepts also arrive at random throughout. The reference
+model checks every output frame and event, and the testbench reads back the
+lane counters of each error.
+
+5. Results
+==========
+
+The figures below were measured with the make target named in the first column.
+
+.. table:: Measured results
+
+   ===================  ==================================================================
+   Target               Result
+   ===================  ==================================================================
+   make test            Not yet measured
+   make coverage        Not yet measured
+   ===================  ==================================================================

@@ -1,0 +1,3 @@
+dv/cov/dbk_cov_data.sv
+dv/cov/dbk_cov_ctrl.sv
+dv/cov/dbk_cov_bind.sv
