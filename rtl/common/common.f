@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/common/dbk_pkg.sv
 rtl/common/dbk_reg_pkg.sv
+rtl/common/dbk_param_regs.sv
 rtl/common/dbk_sync.sv
 rtl/common/dbk_reset_sync.sv
 rtl/common/dbk_ram_sp.sv

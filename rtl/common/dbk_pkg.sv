@@ -224,6 +224,21 @@ package dbk_pkg;
     logic [REG_DATA_W-1:0] rdata;
   } reg_rsp_t;
 
+  // Field list of a parameterized register block
+  localparam int REG_WIDTH_W = $clog2(REG_DATA_W + 1);
+
+  typedef struct packed {
+    logic [REG_ADDR_W-1:0]  addr;
+    logic [REG_WIDTH_W-1:0] width;
+    logic                   sign;
+    logic [REG_DATA_W-1:0]  reset;
+  } reg_field_t;
+
+  typedef struct packed {
+    logic [REG_ADDR_W-1:0] first;
+    logic [REG_ADDR_W-1:0] last;
+  } reg_range_t;
+
   // --------------------------------------------------------------------------
   // CRC-16/CCITT, MSB first
   // --------------------------------------------------------------------------
