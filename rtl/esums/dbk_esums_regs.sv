@@ -20,165 +20,84 @@ module dbk_esums_regs
 
   `include "dbk_assert.svh"
 
+  // --------------------------------------------------------------------------
+  // Field list
+  // --------------------------------------------------------------------------
   // verilog_format: off
-  localparam int    BYTE_W       = 8;
-  localparam int    WORD_LSB     = 2;
-  localparam int    TRIG_SIN_BIT = 2;
-  localparam int    TRIG_COL_LSB = 3;
-  localparam int    TRIG_COL_W   = 5;
+  localparam int    NUM_FIELDS   = 1 + 2 * CORE_PHI;
+  localparam int    TRIG_STRIDE  = 8;
+  localparam int    SIN_OFFSET   = 4;
   localparam addr_t HT_RANGE_END = HT_THRESHOLD_ADDR + 20'h3F;
   // verilog_format: on
 
-  // --------------------------------------------------------------------------
-  // Request capture
-  // --------------------------------------------------------------------------
-  logic                      ht_hit;
-  logic                      trig_hit;
-  logic [    TRIG_COL_W-1:0] column;
-  logic [HT_THRESHOLD_W-1:0] bitmask;
+  typedef struct packed {
+    logic [HT_THRESHOLD_W-1:0]       ht_threshold;
+    logic [CORE_PHI-1:0][TRIG_W-1:0] cos;
+    logic [CORE_PHI-1:0][TRIG_W-1:0] sin;
+  } esums_cfg_t;
 
-  logic                      req_valid_q;
-  logic                      req_write_q;
-  logic                      req_error_q;
-  logic                      req_ht_q;
-  logic                      req_sin_q;
-  logic [    TRIG_COL_W-1:0] req_column_q;
-  logic [HT_THRESHOLD_W-1:0] req_wdata_q;
-  logic [HT_THRESHOLD_W-1:0] req_bitmask_q;
-
-  assign ht_hit   = reg_req_i.valid && reg_req_i.addr >= HT_THRESHOLD_ADDR &&
-                    reg_req_i.addr <= HT_RANGE_END;
-  assign trig_hit = reg_req_i.valid && reg_req_i.addr >= TRIG_BASE && reg_req_i.addr <= TRIG_END;
-  assign column = reg_req_i.addr[TRIG_COL_LSB+:TRIG_COL_W];
-
-  always_comb begin
-    for (int b = 0; b < HT_THRESHOLD_W; b++) begin
-      bitmask[b] = reg_req_i.strb[b/BYTE_W];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else begin
-      req_valid_q <= ht_hit || trig_hit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ht_hit || trig_hit) begin
-      req_write_q   <= reg_req_i.write;
-      req_ht_q      <= ht_hit;
-      req_sin_q     <= reg_req_i.addr[TRIG_SIN_BIT];
-      req_column_q  <= column;
-      req_wdata_q   <= reg_req_i.wdata[HT_THRESHOLD_W-1:0];
-      req_bitmask_q <= bitmask;
-      if (ht_hit) begin
-        req_error_q <= reg_req_i.addr[REG_ADDR_W-1:WORD_LSB] !=
-                       HT_THRESHOLD_ADDR[REG_ADDR_W-1:WORD_LSB];
-      end else begin
-        req_error_q <= 32'(column) >= CORE_PHI;
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Shadow and active registers
-  // --------------------------------------------------------------------------
-  logic [HT_THRESHOLD_W-1:0]             ht_shadow_q;
-  logic [HT_THRESHOLD_W-1:0]             ht_active_q;
-  logic [      CORE_PHI-1:0][TRIG_W-1:0] cos_shadow_q;
-  logic [      CORE_PHI-1:0][TRIG_W-1:0] sin_shadow_q;
-  logic [      CORE_PHI-1:0][TRIG_W-1:0] cos_active_q;
-  logic [      CORE_PHI-1:0][TRIG_W-1:0] sin_active_q;
-  logic                                  write_en;
-
-  assign write_en = req_valid_q && req_write_q && !req_error_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ht_shadow_q  <= HT_THRESHOLD_W'(HT_THRESHOLD_RESET);
-      cos_shadow_q <= '0;
-      sin_shadow_q <= '0;
-    end else if (write_en) begin
-      if (req_ht_q) begin
-        ht_shadow_q <= (ht_shadow_q & ~req_bitmask_q) | (req_wdata_q & req_bitmask_q);
-      end else begin
-        for (int j = 0; j < CORE_PHI; j++) begin
-          if (req_column_q == TRIG_COL_W'(j) && !req_sin_q) begin
-            cos_shadow_q[j] <= (cos_shadow_q[j] & ~req_bitmask_q[TRIG_W-1:0]) |
-                               (req_wdata_q[TRIG_W-1:0] & req_bitmask_q[TRIG_W-1:0]);
-          end
-          if (req_column_q == TRIG_COL_W'(j) && req_sin_q) begin
-            sin_shadow_q[j] <= (sin_shadow_q[j] & ~req_bitmask_q[TRIG_W-1:0]) |
-                               (req_wdata_q[TRIG_W-1:0] & req_bitmask_q[TRIG_W-1:0]);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ht_active_q  <= HT_THRESHOLD_W'(HT_THRESHOLD_RESET);
-      cos_active_q <= '0;
-      sin_active_q <= '0;
-    end else if (cfg_commit_i) begin
-      ht_active_q  <= ht_shadow_q;
-      cos_active_q <= cos_shadow_q;
-      sin_active_q <= sin_shadow_q;
-    end
-  end
-
-  assign ht_threshold_o = ht_active_q;
-  assign cos_o          = cos_active_q;
-  assign sin_o          = sin_active_q;
-
-  // --------------------------------------------------------------------------
-  // Read and response
-  // --------------------------------------------------------------------------
-  logic     [    TRIG_W-1:0] trig_word;
-  logic     [REG_DATA_W-1:0] read_word;
-  reg_rsp_t                  rsp_q;
-
-  always_comb begin
-    trig_word = '0;
+  // SIN[j] is field j and COS[j] field CORE_PHI + j, below HT_THRESHOLD, to
+  // follow the member order of esums_cfg_t.
+  function automatic reg_field_t [NUM_FIELDS-1:0] esums_fields();
+    reg_field_t [NUM_FIELDS-1:0] fields;
     for (int j = 0; j < CORE_PHI; j++) begin
-      if (req_column_q == TRIG_COL_W'(j)) begin
-        trig_word = req_sin_q ? sin_shadow_q[j] : cos_shadow_q[j];
-      end
+      fields[j] = '{
+          addr: TRIG_BASE + addr_t'(TRIG_STRIDE * j + SIN_OFFSET),
+          width: REG_WIDTH_W'(TRIG_W),
+          sign: 1'b1,
+          reset: '0
+      };
+      fields[CORE_PHI+j] = '{
+          addr: TRIG_BASE + addr_t'(TRIG_STRIDE * j),
+          width: REG_WIDTH_W'(TRIG_W),
+          sign: 1'b1,
+          reset: '0
+      };
     end
-  end
+    fields[2*CORE_PHI] = '{
+        addr: HT_THRESHOLD_ADDR,
+        width: REG_WIDTH_W'(HT_THRESHOLD_W),
+        sign: 1'b0,
+        reset: REG_DATA_W'(HT_THRESHOLD_RESET)
+    };
+    return fields;
+  endfunction
 
-  always_comb begin
-    if (req_error_q) begin
-      read_word = '0;
-    end else if (req_ht_q) begin
-      read_word = REG_DATA_W'(ht_shadow_q);
-    end else begin
-      read_word = REG_DATA_W'(signed'(trig_word));
-    end
-  end
+  localparam reg_field_t [NUM_FIELDS-1:0] FIELDS = esums_fields();
+  localparam reg_range_t [1:0] RANGES = '{
+      '{first: HT_THRESHOLD_ADDR, last: HT_RANGE_END},
+      '{first: TRIG_BASE, last: TRIG_END}
+  };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else if (req_valid_q) begin
-      rsp_q.ready <= 1'b1;
-      rsp_q.error <= req_error_q;
-      rsp_q.rdata <= read_word;
-    end else begin
-      rsp_q <= '0;
-    end
-  end
+  // --------------------------------------------------------------------------
+  // Register block
+  // --------------------------------------------------------------------------
+  esums_cfg_t active;
 
-  assign reg_rsp_o = rsp_q;
+  dbk_param_regs #(
+      .NUM_FIELDS(NUM_FIELDS),
+      .NUM_RANGES(2),
+      .FIELDS    (FIELDS),
+      .RANGES    (RANGES),
+      .VALUE_W   ($bits(esums_cfg_t))
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_commit_i(cfg_commit_i),
+      .reg_req_i   (reg_req_i),
+      .reg_rsp_o   (reg_rsp_o),
+      .active_o    (active)
+  );
+
+  assign ht_threshold_o = active.ht_threshold;
+  assign cos_o          = active.cos;
+  assign sin_o          = active.sin;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  `DBK_ASSERT(one_request_in_flight_a, (ht_hit || trig_hit) |-> !req_valid_q && !rsp_q.ready,
-              clk_i, rst_ni)
-  `DBK_ASSERT_KNOWN(response_known_a, reg_rsp_o, clk_i, rst_ni)
+  `DBK_ASSERT(response_in_range_a,
+              reg_rsp_o.ready |-> $past(reg_req_i.addr, 2)
+              inside {[HT_THRESHOLD_ADDR : HT_RANGE_END], [TRIG_BASE : TRIG_END]}, clk_i, rst_ni)
 
 endmodule
