@@ -55,53 +55,36 @@ module dbk_pileup
   // ==========================================================================
   // PU_THRESHOLD register
   // ==========================================================================
-  // verilog_format: off
   localparam int THRESHOLD_W = TOTAL_W;
-  localparam int RANGE_LSB   = 6;
-  localparam int WORD_LSB    = $clog2(REG_DATA_W / 8);
-  // verilog_format: on
+  localparam reg_field_t [0:0] REG_FIELDS = '{
+      '{
+          addr: PU_THRESHOLD_ADDR,
+          width: REG_WIDTH_W'(THRESHOLD_W),
+          sign: 1'b0,
+          reset: REG_DATA_W'(PU_THRESHOLD_RESET)
+      }
+  };
+  localparam reg_range_t [0:0] REG_RANGES = '{
+      '{first: PU_THRESHOLD_ADDR, last: PU_THRESHOLD_ADDR + 20'h3F}
+  };
 
-  logic                       reg_in_range;
-  logic                       reg_hit;
-  logic     [THRESHOLD_W-1:0] reg_merged;
-  logic     [THRESHOLD_W-1:0] threshold_shadow_q;
-  logic     [THRESHOLD_W-1:0] threshold_active_q;
-  reg_rsp_t                   reg_rsp_q;
+  logic [THRESHOLD_W-1:0] threshold_active;
 
-  assign reg_in_range = reg_req_i.addr[REG_ADDR_W-1:RANGE_LSB]
-                     == PU_THRESHOLD_ADDR[REG_ADDR_W-1:RANGE_LSB];
-  assign reg_hit = reg_req_i.addr[RANGE_LSB-1:WORD_LSB] == PU_THRESHOLD_ADDR[RANGE_LSB-1:WORD_LSB];
-
-  always_comb begin
-    for (int b = 0; b < THRESHOLD_W; b++) begin
-      reg_merged[b] = reg_req_i.strb[b/8] ? reg_req_i.wdata[b] : threshold_shadow_q[b];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      threshold_shadow_q <= THRESHOLD_W'(PU_THRESHOLD_RESET);
-      threshold_active_q <= THRESHOLD_W'(PU_THRESHOLD_RESET);
-      reg_rsp_q          <= '0;
-    end else begin
-      reg_rsp_q <= '0;
-      if (reg_req_i.valid && reg_in_range) begin
-        reg_rsp_q.ready <= 1'b1;
-        reg_rsp_q.error <= !reg_hit;
-        if (reg_hit && reg_req_i.write) begin
-          threshold_shadow_q <= reg_merged;
-        end
-        if (reg_hit && !reg_req_i.write) begin
-          reg_rsp_q.rdata <= REG_DATA_W'(threshold_shadow_q);
-        end
-      end
-      if (cfg_commit_i) begin
-        threshold_active_q <= threshold_shadow_q;
-      end
-    end
-  end
-
-  assign reg_rsp_o = reg_rsp_q;
+  dbk_param_regs #(
+      .NUM_FIELDS      (1),
+      .NUM_RANGES      (1),
+      .FIELDS          (REG_FIELDS),
+      .RANGES          (REG_RANGES),
+      .VALUE_W         (THRESHOLD_W),
+      .REGISTER_REQUEST(1'b0)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_commit_i(cfg_commit_i),
+      .reg_req_i   (reg_req_i),
+      .reg_rsp_o   (reg_rsp_o),
+      .active_o    (threshold_active)
+  );
 
   // ==========================================================================
   // Towers below threshold
@@ -115,7 +98,7 @@ module dbk_pileup
         logic [TOTAL_W-1:0] total;
         logic               below;
         total = TOTAL_W'(rows_i[r][c].em) + TOTAL_W'(rows_i[r][c].had);
-        below = rows_i[r][c].valid && (total < threshold_active_q);
+        below = rows_i[r][c].valid && (total < threshold_active);
         below_q[r][c] <= below;
         kept_q[r][c]  <= below ? total : '0;
       end
