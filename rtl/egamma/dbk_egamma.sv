@@ -34,97 +34,52 @@ module dbk_egamma
   localparam int QUAD_ROWS = ROWS_PER_GROUP + 1;
   localparam int BATCH_W = $clog2(CORE_GROUPS + 1);
   localparam int LAST_GROUP = EG_FIRST_GROUP + CORE_GROUPS - 1;
-  localparam int RANGE_LSB = 6;
-  localparam int WORD_LSB = 2;
 
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  eg_cfg_t shadow_q;
-  eg_cfg_t active_q;
-  eg_cfg_t shadow_d;
-  reg_rsp_t rsp_d;
-  reg_rsp_t rsp_q;
+  localparam addr_t REG_RANGE_END = EG_SEED_THRESHOLD_ADDR + 20'h3F;
+  localparam reg_field_t [2:0] REG_FIELDS = '{
+      '{
+          addr: EG_SEED_THRESHOLD_ADDR,
+          width: REG_WIDTH_W'(ET_W),
+          sign: 1'b0,
+          reset: REG_DATA_W'(EG_SEED_THRESHOLD_RESET)
+      },
+      '{
+          addr: EG_HAD_FRACTION_ADDR,
+          width: REG_WIDTH_W'(EG_FRAC_W),
+          sign: 1'b0,
+          reset: REG_DATA_W'(EG_HAD_FRACTION_RESET)
+      },
+      '{
+          addr: EG_ISO_FRACTION_ADDR,
+          width: REG_WIDTH_W'(EG_FRAC_W),
+          sign: 1'b0,
+          reset: REG_DATA_W'(EG_ISO_FRACTION_RESET)
+      }
+  };
+  localparam reg_range_t [0:0] REG_RANGES = '{
+      '{first: EG_SEED_THRESHOLD_ADDR, last: REG_RANGE_END}
+  };
 
-  logic reg_hit;
-  logic [RANGE_LSB-WORD_LSB-1:0] reg_word;
-  logic [REG_DATA_W-1:0] byte_mask;
-  logic [REG_DATA_W-1:0] old_value;
-  // Fields are at most ET_W bits wide, and the upper bits of a write are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [REG_DATA_W-1:0] merged_value;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ET_W-1:0] new_value;
+  eg_cfg_t active_cfg;
 
-  assign reg_hit = reg_req_i.valid &&
-      (reg_req_i.addr[REG_ADDR_W-1:RANGE_LSB] ==
-       EG_SEED_THRESHOLD_ADDR[REG_ADDR_W-1:RANGE_LSB]);
-  assign reg_word = reg_req_i.addr[RANGE_LSB-1:WORD_LSB];
-
-  localparam int WORD_SEL_W = RANGE_LSB - WORD_LSB;
-  localparam logic [WORD_SEL_W-1:0] SEED_WORD = EG_SEED_THRESHOLD_ADDR[RANGE_LSB-1:WORD_LSB];
-  localparam logic [WORD_SEL_W-1:0] HAD_WORD = EG_HAD_FRACTION_ADDR[RANGE_LSB-1:WORD_LSB];
-  localparam logic [WORD_SEL_W-1:0] ISO_WORD = EG_ISO_FRACTION_ADDR[RANGE_LSB-1:WORD_LSB];
-
-  always_comb begin
-    for (int b = 0; b < REG_DATA_W / 8; b++) begin
-      byte_mask[8*b+:8] = {8{reg_req_i.strb[b]}};
-    end
-  end
-
-  always_comb begin
-    old_value = '0;
-    rsp_d     = '0;
-    shadow_d  = shadow_q;
-
-    unique case (reg_word)
-      SEED_WORD: old_value = REG_DATA_W'(shadow_q.seed_threshold);
-      HAD_WORD:  old_value = REG_DATA_W'(shadow_q.had_fraction);
-      ISO_WORD:  old_value = REG_DATA_W'(shadow_q.iso_fraction);
-      default:   rsp_d.error = 1'b1;
-    endcase
-
-    merged_value = (old_value & ~byte_mask) | (reg_req_i.wdata & byte_mask);
-    new_value    = merged_value[ET_W-1:0];
-
-    if (reg_hit) begin
-      rsp_d.ready = 1'b1;
-      if (!reg_req_i.write && !rsp_d.error) begin
-        rsp_d.rdata = old_value;
-      end
-      if (reg_req_i.write && !rsp_d.error) begin
-        unique case (reg_word)
-          SEED_WORD: shadow_d.seed_threshold = new_value[ET_W-1:0];
-          HAD_WORD:  shadow_d.had_fraction = new_value[EG_FRAC_W-1:0];
-          default:   shadow_d.iso_fraction = new_value[EG_FRAC_W-1:0];
-        endcase
-      end
-    end else begin
-      rsp_d = '0;
-    end
-  end
-
-  // A write lands in the shadow in its request cycle, so a commit in that
-  // same cycle still copies the old value.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q.seed_threshold <= ET_W'(EG_SEED_THRESHOLD_RESET);
-      shadow_q.had_fraction   <= EG_FRAC_W'(EG_HAD_FRACTION_RESET);
-      shadow_q.iso_fraction   <= EG_FRAC_W'(EG_ISO_FRACTION_RESET);
-      active_q.seed_threshold <= ET_W'(EG_SEED_THRESHOLD_RESET);
-      active_q.had_fraction   <= EG_FRAC_W'(EG_HAD_FRACTION_RESET);
-      active_q.iso_fraction   <= EG_FRAC_W'(EG_ISO_FRACTION_RESET);
-      rsp_q                   <= '0;
-    end else begin
-      shadow_q <= shadow_d;
-      rsp_q    <= rsp_d;
-      if (cfg_commit_i) begin
-        active_q <= shadow_q;
-      end
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
+  dbk_param_regs #(
+      .NUM_FIELDS      (3),
+      .NUM_RANGES      (1),
+      .FIELDS          (REG_FIELDS),
+      .RANGES          (REG_RANGES),
+      .VALUE_W         ($bits(eg_cfg_t)),
+      .REGISTER_REQUEST(1'b0)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_commit_i(cfg_commit_i),
+      .reg_req_i   (reg_req_i),
+      .reg_rsp_o   (reg_rsp_o),
+      .active_o    (active_cfg)
+  );
 
   // ==========================================================================
   // Stage 1: row quantities and line buffer
@@ -231,7 +186,7 @@ module dbk_egamma
         win_seed_q[s][c] <= window[s+EG_REACH].column[c].beats_row &&
             (window[s+EG_REACH].column[c].em > window[s+EG_REACH-1].column[c].em_max3) &&
             (window[s+EG_REACH].column[c].em >= window[s+EG_REACH+1].column[c].em_max3) &&
-            (window[s+EG_REACH].column[c].em >= active_q.seed_threshold) &&
+            (window[s+EG_REACH].column[c].em >= active_cfg.seed_threshold) &&
             (window[s+EG_REACH].column[c].em != '0);
         win_sat_q[s][c] <= window[s+EG_REACH-1].column[c].sat3 ||
             window[s+EG_REACH].column[c].sat3 || window[s+EG_REACH+1].column[c].sat3;
@@ -321,9 +276,9 @@ module dbk_egamma
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < ROWS_PER_GROUP; s++) begin
       for (int c = 0; c < SEEDS_PER_ROW; c++) begin
-        prod_had_limit_q[s][c] <= EG_PROD_W'(active_q.had_fraction) *
+        prod_had_limit_q[s][c] <= EG_PROD_W'(active_cfg.had_fraction) *
             EG_PROD_W'(clu_energy_q[s][c]);
-        prod_iso_limit_q[s][c] <= EG_PROD_W'(active_q.iso_fraction) *
+        prod_iso_limit_q[s][c] <= EG_PROD_W'(active_cfg.iso_fraction) *
             EG_PROD_W'(clu_energy_q[s][c]);
       end
     end
@@ -457,7 +412,7 @@ module dbk_egamma
               clk_i, rst_ni)
   `DBK_ASSERT(stream_starts_at_first_a, rows_valid_i |-> (rows_first_i || started_q), clk_i, rst_ni)
   `DBK_ASSERT(flush_not_first_a, rows_valid_i |-> !(rows_first_i && rows_flush_i), clk_i, rst_ni)
-  `DBK_ASSERT(response_follows_hit_a, reg_rsp_o.ready == $past(reg_hit), clk_i, rst_ni)
+  `DBK_ASSERT(reg_rsp_after_req_a, reg_rsp_o.ready |-> $past(reg_req_i.valid), clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(eg_valid_known_a, eg_valid_o, clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(eg_batch_known_a, eg_valid_o ? eg_batch_o : '0, clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(reg_rsp_known_a, reg_rsp_o, clk_i, rst_ni)
