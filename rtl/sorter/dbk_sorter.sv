@@ -4,6 +4,7 @@
 
 module dbk_sorter
   import dbk_pkg::*;
+  import dbk_sorter_pkg::*;
 #(
     parameter int BATCH       = EG_BATCH,
     parameter int NUM_BATCHES = CORE_GROUPS,
@@ -22,53 +23,32 @@ module dbk_sorter
 
   `include "dbk_assert.svh"
 
-  // Each sorted batch keeps only the entries that can still reach the output
-  localparam int KEEP = (BATCH < NUM_OUT) ? BATCH : NUM_OUT;
-  localparam int MERGE_N = NUM_BATCHES * KEEP;
-  localparam int KEY_W = OBJ_ET_W + 1;
-  localparam int RANK_W = (BATCH > 1) ? $clog2(BATCH) : 1;
-  localparam int MERGE_W = (MERGE_N > 1) ? $clog2(MERGE_N) : 1;
+  // --------------------------------------------------------------------------
+  // Shape
+  // --------------------------------------------------------------------------
+  localparam int KEEP = min_int(BATCH, NUM_OUT);
   localparam int COUNT_W = $clog2(NUM_BATCHES + 1);
-  localparam int BATCH_PAIRS = (BATCH > 1) ? (BATCH * (BATCH - 1)) / 2 : 1;
-  localparam int MERGE_PAIRS = (MERGE_N > 1) ? (MERGE_N * (MERGE_N - 1)) / 2 : 1;
+  localparam int NUMBER_W = width_of(NUM_BATCHES);
+  localparam int POSITION_W = width_of(BATCH);
+  localparam int INDEX_W = NUMBER_W + POSITION_W;
+  localparam int SORT_WIRES = pow2_ceil(BATCH);
+  localparam int DEPTH = tree_depth(NUM_BATCHES);
+  localparam int TOTAL = sorter_levels(BATCH, NUM_BATCHES, NUM_OUT);
+  localparam int LATENCY = sorter_latency(BATCH, NUM_BATCHES, NUM_OUT);
 
-  localparam int TREE_N = 2 ** $clog2((MERGE_N > BATCH) ? MERGE_N : BATCH);
-  localparam int TREE_W = $clog2(TREE_N + 1);
-
-  typedef logic [KEY_W-1:0] key_t;
-
-  // Valid first, then E_T. Ties go to the lower index, which is the lower tile
-  // index both inside a batch and between sorted batches of one crossing.
-  function automatic key_t sort_key(input logic valid, input logic [OBJ_ET_W-1:0] et);
-    return valid ? {1'b1, et} : '0;
-  endfunction
-
-  // Balanced adder tree, so the rank stage has log depth rather than a chain
-  function automatic logic [TREE_W-1:0] count_ones(input logic [TREE_N-1:0] bits);
-    logic [TREE_N-1:0][TREE_W-1:0] partial;
-    for (int i = 0; i < TREE_N; i++) begin
-      partial[i] = TREE_W'(bits[i]);
-    end
-    for (int step = 1; step < TREE_N; step = 2 * step) begin
-      for (int i = 0; i + step < TREE_N; i = i + 2 * step) begin
-        partial[i] = partial[i] + partial[i+step];
-      end
-    end
-    return partial[0];
-  endfunction
-
-  // Bit of the pair (x, y), x < y, in an upper-triangle vector of n entries
-  function automatic int pair_index(input int n, input int x, input int y);
-    return x * n - (x * (x + 1)) / 2 + (y - x - 1);
-  endfunction
+  localparam int BATCH_LEVELS = batch_depth(BATCH, NUM_OUT);
+  localparam int BATCH_STAGES = (BATCH_LEVELS > 1) ? stages_between(0, BATCH_LEVELS - 1, TOTAL) : 0;
+  localparam bit BATCH_END_STAGE = (BATCH_LEVELS > 0) && stage_after(BATCH_LEVELS - 1, TOTAL);
 
   // ==========================================================================
   // Batch numbering
   // ==========================================================================
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] in_batch_number;
+  logic               in_last;
 
   assign in_batch_number = in_first_i ? '0 : count_q;
+  assign in_last         = in_valid_i && (in_batch_number == COUNT_W'(NUM_BATCHES - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,223 +59,263 @@ module dbk_sorter
   end
 
   // ==========================================================================
-  // Batch stage 1: pairwise compare
+  // Batch network
   // ==========================================================================
-  obj_t [BATCH-1:0] cmp_obj_q;
-  logic [BATCH_PAIRS-1:0] cmp_win_d;
-  // A one-candidate batch has no pairs, and its single placeholder bit is unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BATCH_PAIRS-1:0] cmp_win_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic cmp_valid_q;
-  logic [COUNT_W-1:0] cmp_number_q;
+  // One network sorts every batch in turn. Empty tiles are cleared here, so
+  // stray field bits never reach a compare or the output.
+  obj_t [SORT_WIRES-1:0]                 batch_obj;
+  logic [SORT_WIRES-1:0][POSITION_W-1:0] batch_position;
+  logic                                  sorted_valid;
+  obj_t [      KEEP-1:0]                 sorted_obj;
+  logic [      KEEP-1:0][POSITION_W-1:0] sorted_position;
 
-  if (BATCH == 1) begin : g_single
-    assign cmp_win_d = '0;
-  end
-
-  for (genvar x = 0; x < BATCH; x++) begin : g_batch_row
-    for (genvar y = x + 1; y < BATCH; y++) begin : g_batch_column
-      assign cmp_win_d[pair_index(
-          BATCH, x, y
-      )] = sort_key(
-          in_batch_i[x].valid, in_batch_i[x].et
-      ) >= sort_key(
-          in_batch_i[y].valid, in_batch_i[y].et
-      );
+  for (genvar i = 0; i < SORT_WIRES; i++) begin : g_clear
+    if (i < BATCH) begin : g_tile
+      assign batch_obj[i]      = in_batch_i[i].valid ? in_batch_i[i] : '0;
+      assign batch_position[i] = in_batch_i[i].valid ? POSITION_W'(i) : '0;
+    end else begin : g_pad
+      assign batch_obj[i]      = '0;
+      assign batch_position[i] = '0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int x = 0; x < BATCH; x++) begin
-      cmp_obj_q[x] <= in_batch_i[x].valid ? in_batch_i[x] : '0;
-    end
-    cmp_win_q    <= cmp_win_d;
-    cmp_number_q <= in_batch_number;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmp_valid_q <= 1'b0;
-    end else begin
-      cmp_valid_q <= in_valid_i;
-    end
-  end
+  dbk_sort_net #(
+      .KIND   (NET_SORT),
+      .WIRES  (SORT_WIRES),
+      .REAL   (first_wires(BATCH)),
+      .KEEP   (KEEP),
+      .FIRST  (0),
+      .TOTAL  (TOTAL),
+      .INDEX_W(POSITION_W)
+  ) u_batch_net (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (in_valid_i),
+      .in_obj_i   (batch_obj),
+      .in_index_i (batch_position),
+      .valid_o    (sorted_valid),
+      .out_obj_o  (sorted_obj),
+      .out_index_o(sorted_position)
+  );
 
   // ==========================================================================
-  // Batch stage 2: rank
+  // Batch number alongside the network
   // ==========================================================================
-  logic [BATCH-1:0][TREE_N-1:0] beaten;
-  logic [BATCH-1:0][RANK_W-1:0] rank_d;
-  logic [BATCH-1:0][RANK_W-1:0] rank_q;
-  obj_t [BATCH-1:0] rank_obj_q;
-  logic rank_valid_q;
-  logic [COUNT_W-1:0] rank_number_q;
+  logic [COUNT_W-1:0] sorted_number;
 
-  for (genvar x = 0; x < BATCH; x++) begin : g_batch_rank
-    for (genvar z = 0; z < TREE_N; z++) begin : g_bit
-      if (z < x) begin : g_earlier
-        assign beaten[x][z] = cmp_win_q[pair_index(BATCH, z, x)];
-      end else if (z > x && z < BATCH) begin : g_later
-        assign beaten[x][z] = !cmp_win_q[pair_index(BATCH, x, z)];
-      end else begin : g_none
-        assign beaten[x][z] = 1'b0;
+  if (BATCH_STAGES == 0) begin : g_number_direct
+    assign sorted_number = in_batch_number;
+  end else begin : g_number_delay
+    logic [BATCH_STAGES-1:0][COUNT_W-1:0] number_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        number_q <= '0;
+      end else begin
+        number_q[0] <= in_batch_number;
+        for (int s = 1; s < BATCH_STAGES; s++) number_q[s] <= number_q[s-1];
       end
     end
-    assign rank_d[x] = RANK_W'(count_ones(beaten[x]));
+
+    assign sorted_number = number_q[BATCH_STAGES-1];
   end
 
-  always_ff @(posedge clk_i) begin
-    rank_q        <= rank_d;
-    rank_obj_q    <= cmp_obj_q;
-    rank_number_q <= cmp_number_q;
-  end
+  // ==========================================================================
+  // Sorted batches
+  // ==========================================================================
+  // The tree reads the held batches in the cycle in which the last batch
+  // leaves the network, one cycle before batch 0 of the next crossing can be
+  // written at the earliest.
+  obj_t [NUM_BATCHES-1:0][KEEP-1:0]              leaf_obj;
+  logic [NUM_BATCHES-1:0][KEEP-1:0][INDEX_W-1:0] leaf_index;
+  logic                                          leaf_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rank_valid_q <= 1'b0;
-    end else begin
-      rank_valid_q <= cmp_valid_q;
+  for (genvar b = 0; b < NUM_BATCHES - 1; b++) begin : g_hold
+    obj_t [KEEP-1:0]                 hold_obj_q;
+    logic [KEEP-1:0][POSITION_W-1:0] hold_position_q;
+
+    always_ff @(posedge clk_i) begin
+      if (sorted_valid && (sorted_number == COUNT_W'(b))) begin
+        hold_obj_q      <= sorted_obj;
+        hold_position_q <= sorted_position;
+      end
+    end
+
+    for (genvar k = 0; k < KEEP; k++) begin : g_entry
+      assign leaf_obj[b][k]   = hold_obj_q[k];
+      assign leaf_index[b][k] = {hold_obj_q[k].valid ? NUMBER_W'(b) : '0, hold_position_q[k]};
     end
   end
 
-  // ==========================================================================
-  // Batch stage 3: place into the batch holding register
-  // ==========================================================================
-  obj_t [KEEP-1:0] sorted;
-  obj_t [NUM_BATCHES-1:0][KEEP-1:0] hold_q;
-  logic hold_last_q;
+  if (BATCH_END_STAGE) begin : g_last_stage
+    obj_t [KEEP-1:0]                 last_obj_q;
+    logic [KEEP-1:0][POSITION_W-1:0] last_position_q;
+    logic                            last_valid_q;
 
-  for (genvar k = 0; k < KEEP; k++) begin : g_batch_slot
-    always_comb begin
-      sorted[k] = '0;
-      for (int x = 0; x < BATCH; x++) begin
-        sorted[k] = sorted[k] | ((int'(rank_q[x]) == k) ? rank_obj_q[x] : '0);
+    always_ff @(posedge clk_i) begin
+      last_obj_q      <= sorted_obj;
+      last_position_q <= sorted_position;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_valid_q <= 1'b0;
+      end else begin
+        last_valid_q <= sorted_valid && (sorted_number == COUNT_W'(NUM_BATCHES - 1));
+      end
+    end
+
+    for (genvar k = 0; k < KEEP; k++) begin : g_entry
+      assign leaf_obj[NUM_BATCHES-1][k] = last_obj_q[k];
+      assign leaf_index[NUM_BATCHES-1][k] = {
+        last_obj_q[k].valid ? NUMBER_W'(NUM_BATCHES - 1) : '0, last_position_q[k]
+      };
+    end
+    assign leaf_valid = last_valid_q;
+  end else begin : g_last_direct
+    for (genvar k = 0; k < KEEP; k++) begin : g_entry
+      assign leaf_obj[NUM_BATCHES-1][k] = sorted_obj[k];
+      assign leaf_index[NUM_BATCHES-1][k] = {
+        sorted_obj[k].valid ? NUMBER_W'(NUM_BATCHES - 1) : '0, sorted_position[k]
+      };
+    end
+    assign leaf_valid = sorted_valid && (sorted_number == COUNT_W'(NUM_BATCHES - 1));
+  end
+
+  // ==========================================================================
+  // Merge tree
+  // ==========================================================================
+  // Level t holds ceil(NUM_BATCHES / 2^t) lists of list_length(t) entries.
+  // A node without a right child merges with an all-empty list, so that every
+  // node of a level has the same latency.
+  obj_t [NUM_BATCHES-1:0][NUM_OUT-1:0]              tree_obj  [DEPTH+1]  /* verilator split_var */;
+  logic [NUM_BATCHES-1:0][NUM_OUT-1:0][INDEX_W-1:0] tree_index[DEPTH+1]  /* verilator split_var */;
+  logic                                             tree_valid[DEPTH+1]  /* verilator split_var */;
+
+  for (genvar b = 0; b < NUM_BATCHES; b++) begin : g_leaf
+    for (genvar k = 0; k < NUM_OUT; k++) begin : g_entry
+      if (k < KEEP) begin : g_used
+        assign tree_obj[0][b][k]   = leaf_obj[b][k];
+        assign tree_index[0][b][k] = leaf_index[b][k];
+      end else begin : g_unused
+        assign tree_obj[0][b][k]   = '0;
+        assign tree_index[0][b][k] = '0;
       end
     end
   end
+  assign tree_valid[0] = leaf_valid;
 
-  // Batch 0 of the next crossing can be written in the edge where the merge
-  // samples these registers. That is safe because the merge takes the old value.
-  always_ff @(posedge clk_i) begin
-    for (int b = 0; b < NUM_BATCHES; b++) begin
-      if (rank_valid_q && (int'(rank_number_q) == b)) begin
-        hold_q[b] <= sorted;
-      end
-    end
-  end
+  for (genvar t = 1; t <= DEPTH; t++) begin : g_tree
+    localparam int LENGTH_IN = list_length(KEEP, NUM_OUT, t - 1);
+    localparam int LENGTH = list_length(KEEP, NUM_OUT, t);
+    localparam int SPAN = pow2_ceil(LENGTH);
+    localparam int NODES_IN = (NUM_BATCHES + (1 << (t - 1)) - 1) >> (t - 1);
+    localparam int NODES = (NUM_BATCHES + (1 << t) - 1) >> t;
+    localparam int FIRST = levels_before(BATCH, NUM_OUT, t);
+    localparam int LEVELS = merge_depth(BATCH, NUM_OUT, t);
+    localparam bit END_STAGE = (LEVELS > 0) && stage_after(FIRST + LEVELS - 1, TOTAL);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_last_q <= 1'b0;
-    end else begin
-      hold_last_q <= rank_valid_q && (int'(rank_number_q) == NUM_BATCHES - 1);
-    end
-  end
+    obj_t [NUM_BATCHES-1:0][NUM_OUT-1:0]              merged_obj;
+    logic [NUM_BATCHES-1:0][NUM_OUT-1:0][INDEX_W-1:0] merged_index;
+    logic [NUM_BATCHES-1:0]                           merged_valid;
 
-  // ==========================================================================
-  // Merge stage 1: compare across batches
-  // ==========================================================================
-  obj_t [MERGE_N-1:0] merge_in;
-  obj_t [MERGE_N-1:0] mcmp_obj_q;
-  logic [MERGE_PAIRS-1:0] mcmp_win_d;
-  // Likewise when the whole crossing is one candidate
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MERGE_PAIRS-1:0] mcmp_win_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic mcmp_valid_q;
+    for (genvar j = 0; j < NUM_BATCHES; j++) begin : g_node
+      if (j < NODES) begin : g_merge
+        obj_t [2*SPAN-1:0]              node_obj;
+        logic [2*SPAN-1:0][INDEX_W-1:0] node_index;
 
-  assign merge_in = hold_q;
+        for (genvar i = 0; i < SPAN; i++) begin : g_side
+          if (i < LENGTH_IN) begin : g_list
+            assign node_obj[i]   = tree_obj[t-1][2*j][i];
+            assign node_index[i] = tree_index[t-1][2*j][i];
+            if (2 * j + 1 < NODES_IN) begin : g_right
+              assign node_obj[SPAN+i]   = tree_obj[t-1][2*j+1][i];
+              assign node_index[SPAN+i] = tree_index[t-1][2*j+1][i];
+            end else begin : g_no_right
+              assign node_obj[SPAN+i]   = '0;
+              assign node_index[SPAN+i] = '0;
+            end
+          end else begin : g_pad
+            assign node_obj[i]        = '0;
+            assign node_index[i]      = '0;
+            assign node_obj[SPAN+i]   = '0;
+            assign node_index[SPAN+i] = '0;
+          end
+        end
 
-  if (MERGE_N == 1) begin : g_single_merge
-    assign mcmp_win_d = '0;
-  end
+        obj_t [LENGTH-1:0]              result_obj;
+        logic [LENGTH-1:0][INDEX_W-1:0] result_index;
 
-  // Entries of one sorted batch are already in order, so their pairs are
-  // constant and take no comparator.
-  for (genvar x = 0; x < MERGE_N; x++) begin : g_merge_row
-    for (genvar y = x + 1; y < MERGE_N; y++) begin : g_merge_column
-      if ((x / KEEP) == (y / KEEP)) begin : g_same_batch
-        assign mcmp_win_d[pair_index(MERGE_N, x, y)] = 1'b1;
-      end else begin : g_other_batch
-        assign mcmp_win_d[pair_index(
-            MERGE_N, x, y
-        )] = sort_key(
-            merge_in[x].valid, merge_in[x].et
-        ) >= sort_key(
-            merge_in[y].valid, merge_in[y].et
+        dbk_sort_net #(
+            .KIND   (NET_MERGE),
+            .WIRES  (2 * SPAN),
+            .REAL   (merge_real(LENGTH_IN, LENGTH)),
+            .KEEP   (LENGTH),
+            .FIRST  (FIRST),
+            .TOTAL  (TOTAL),
+            .INDEX_W(INDEX_W)
+        ) u_merge_net (
+            .clk_i      (clk_i),
+            .rst_ni     (rst_ni),
+            .valid_i    (tree_valid[t-1]),
+            .in_obj_i   (node_obj),
+            .in_index_i (node_index),
+            .valid_o    (merged_valid[j]),
+            .out_obj_o  (result_obj),
+            .out_index_o(result_index)
         );
+
+        for (genvar k = 0; k < NUM_OUT; k++) begin : g_entry
+          if (k < LENGTH) begin : g_used
+            assign merged_obj[j][k]   = result_obj[k];
+            assign merged_index[j][k] = result_index[k];
+          end else begin : g_unused
+            assign merged_obj[j][k]   = '0;
+            assign merged_index[j][k] = '0;
+          end
+        end
+      end else begin : g_absent
+        assign merged_obj[j]   = '0;
+        assign merged_index[j] = '0;
+        assign merged_valid[j] = 1'b0;
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    mcmp_win_q <= mcmp_win_d;
-    mcmp_obj_q <= merge_in;
-  end
+    `DBK_ASSERT(nodes_in_step_a,
+                merged_valid == (merged_valid[0] ? NUM_BATCHES'((1 << NODES) - 1) : '0), clk_i,
+                rst_ni)
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mcmp_valid_q <= 1'b0;
-    end else begin
-      mcmp_valid_q <= hold_last_q;
-    end
-  end
-
-  // ==========================================================================
-  // Merge stage 2: rank
-  // ==========================================================================
-  logic [MERGE_N-1:0][TREE_N-1:0] merge_beaten;
-  logic [MERGE_N-1:0][MERGE_W-1:0] mrank_d;
-  logic [MERGE_N-1:0][MERGE_W-1:0] mrank_q;
-  obj_t [MERGE_N-1:0] mrank_obj_q;
-  logic mrank_valid_q;
-
-  for (genvar x = 0; x < MERGE_N; x++) begin : g_merge_rank
-    for (genvar z = 0; z < TREE_N; z++) begin : g_bit
-      if (z < x) begin : g_earlier
-        assign merge_beaten[x][z] = mcmp_win_q[pair_index(MERGE_N, z, x)];
-      end else if (z > x && z < MERGE_N) begin : g_later
-        assign merge_beaten[x][z] = !mcmp_win_q[pair_index(MERGE_N, x, z)];
-      end else begin : g_none
-        assign merge_beaten[x][z] = 1'b0;
+    if (END_STAGE) begin : g_stage
+      always_ff @(posedge clk_i) begin
+        tree_obj[t]   <= merged_obj;
+        tree_index[t] <= merged_index;
       end
-    end
-    assign mrank_d[x] = MERGE_W'(count_ones(merge_beaten[x]));
-  end
 
-  always_ff @(posedge clk_i) begin
-    mrank_q     <= mrank_d;
-    mrank_obj_q <= mcmp_obj_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mrank_valid_q <= 1'b0;
-    end else begin
-      mrank_valid_q <= mcmp_valid_q;
-    end
-  end
-
-  // ==========================================================================
-  // Merge stage 3: output list
-  // ==========================================================================
-  obj_t [NUM_OUT-1:0] list_d;
-  obj_t [NUM_OUT-1:0] list_q;
-  logic out_valid_q;
-
-  for (genvar k = 0; k < NUM_OUT; k++) begin : g_out_slot
-    always_comb begin
-      list_d[k] = '0;
-      for (int x = 0; x < MERGE_N; x++) begin
-        list_d[k] = list_d[k] | ((int'(mrank_q[x]) == k) ? mrank_obj_q[x] : '0);
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          tree_valid[t] <= 1'b0;
+        end else begin
+          tree_valid[t] <= merged_valid[0];
+        end
       end
+    end else begin : g_through
+      assign tree_obj[t]   = merged_obj;
+      assign tree_index[t] = merged_index;
+      assign tree_valid[t] = merged_valid[0];
     end
   end
 
+  // ==========================================================================
+  // Output list
+  // ==========================================================================
+  obj_t [NUM_OUT-1:0]              list_q;
+  logic [NUM_OUT-1:0][INDEX_W-1:0] list_index_q;
+  logic                            out_valid_q;
+
   always_ff @(posedge clk_i) begin
-    if (mrank_valid_q) begin
-      list_q <= list_d;
+    if (tree_valid[DEPTH]) begin
+      list_q       <= tree_obj[DEPTH][0];
+      list_index_q <= tree_index[DEPTH][0];
     end
   end
 
@@ -303,7 +323,7 @@ module dbk_sorter
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= mrank_valid_q;
+      out_valid_q <= tree_valid[DEPTH];
     end
   end
 
@@ -313,22 +333,37 @@ module dbk_sorter
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  logic [MERGE_N-1:0] rank_taken;
+  logic [LATENCY-1:0] last_seen_q;
 
-  for (genvar r = 0; r < MERGE_N; r++) begin : g_rank_check
-    always_comb begin
-      rank_taken[r] = 1'b0;
-      for (int x = 0; x < MERGE_N; x++) begin
-        rank_taken[r] = rank_taken[r] | (int'(mrank_q[x]) == r);
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_seen_q <= '0;
+    end else begin
+      last_seen_q <= LATENCY'({last_seen_q, in_last});
     end
   end
+
+  // Exact tile order, with the tile index kept beside the list
+  function automatic bit list_ordered(input obj_t [NUM_OUT-1:0] objs,
+                                      input logic [NUM_OUT-1:0][INDEX_W-1:0] indices);
+    for (int k = 0; k < NUM_OUT; k++) begin
+      if (!objs[k].valid && objs[k] != '0) return 1'b0;
+      if (k > 0 && objs[k].valid && !objs[k-1].valid) return 1'b0;
+      if (k > 0 && objs[k].valid && {objs[k-1].et, ~indices[k-1]} <= {objs[k].et, ~indices[k]}) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   `DBK_ASSERT(first_has_valid_a, in_first_i |-> in_valid_i, clk_i, rst_ni)
   `DBK_ASSERT(batch_in_crossing_a,
               (in_valid_i && !in_first_i) |-> (count_q < COUNT_W'(NUM_BATCHES)), clk_i, rst_ni)
   `DBK_ASSERT(crossing_complete_a, in_first_i |-> (count_q == COUNT_W'(NUM_BATCHES)), clk_i, rst_ni)
-  `DBK_ASSERT(merge_ranks_distinct_a, mrank_valid_q |-> (&rank_taken), clk_i, rst_ni)
+  `DBK_ASSERT(batch_net_in_step_a, sorted_valid |-> (sorted_number < COUNT_W'(NUM_BATCHES)), clk_i,
+              rst_ni)
+  `DBK_ASSERT(out_fixed_latency_a, out_valid_o == last_seen_q[LATENCY-1], clk_i, rst_ni)
+  `DBK_ASSERT(out_list_ordered_a, out_valid_o |-> list_ordered(list_q, list_index_q), clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(out_valid_known_a, out_valid_o, clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(out_list_known_a, out_valid_o ? out_list_o : '0, clk_i, rst_ni)
 

@@ -1,1 +1,3 @@
+rtl/sorter/dbk_sorter_pkg.sv
+rtl/sorter/dbk_sort_net.sv
 rtl/sorter/dbk_sorter.sv

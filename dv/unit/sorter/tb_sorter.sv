@@ -5,7 +5,7 @@
 module tb_sorter;
   import dbk_pkg::*;
 
-  localparam int NUM_SHAPES = 10;
+  localparam int NUM_SHAPES = 16;
   localparam int WATCHDOG = 60000;
 
   logic clk;
@@ -31,7 +31,8 @@ module tb_sorter;
   // Shapes under test
   // ==========================================================================
   // Build shapes first, then one-batch and three-batch shapes of the reduced
-  // builds, including fewer candidates than output slots.
+  // builds, including fewer candidates than output slots, then the build
+  // shapes and the 8x16 shapes at 8 and 12 objects.
   tb_sorter_shape #(
       .BATCH      (JET_BATCH),
       .NUM_BATCHES(CORE_GROUPS),
@@ -180,6 +181,96 @@ module tb_sorter;
       .done_o   (done[9]),
       .errors_o (errors[9]),
       .checked_o(checked[9])
+  );
+
+  tb_sorter_shape #(
+      .BATCH      (8),
+      .NUM_BATCHES(4),
+      .NUM_OUT    (8),
+      .SEED       (21)
+  ) u_jet_n8 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cycle_i  (cycle),
+      .started_i(started),
+      .done_o   (done[10]),
+      .errors_o (errors[10]),
+      .checked_o(checked[10])
+  );
+
+  tb_sorter_shape #(
+      .BATCH      (32),
+      .NUM_BATCHES(4),
+      .NUM_OUT    (8),
+      .SEED       (22)
+  ) u_eg_n8 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cycle_i  (cycle),
+      .started_i(started),
+      .done_o   (done[11]),
+      .errors_o (errors[11]),
+      .checked_o(checked[11])
+  );
+
+  tb_sorter_shape #(
+      .BATCH      (8),
+      .NUM_BATCHES(4),
+      .NUM_OUT    (12),
+      .SEED       (23)
+  ) u_jet_n12 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cycle_i  (cycle),
+      .started_i(started),
+      .done_o   (done[12]),
+      .errors_o (errors[12]),
+      .checked_o(checked[12])
+  );
+
+  tb_sorter_shape #(
+      .BATCH      (32),
+      .NUM_BATCHES(4),
+      .NUM_OUT    (12),
+      .SEED       (24)
+  ) u_eg_n12 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cycle_i  (cycle),
+      .started_i(started),
+      .done_o   (done[13]),
+      .errors_o (errors[13]),
+      .checked_o(checked[13])
+  );
+
+  tb_sorter_shape #(
+      .BATCH      (4),
+      .NUM_BATCHES(2),
+      .NUM_OUT    (12),
+      .SEED       (25)
+  ) u_jet_8x16 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cycle_i  (cycle),
+      .started_i(started),
+      .done_o   (done[14]),
+      .errors_o (errors[14]),
+      .checked_o(checked[14])
+  );
+
+  tb_sorter_shape #(
+      .BATCH      (16),
+      .NUM_BATCHES(2),
+      .NUM_OUT    (12),
+      .SEED       (26)
+  ) u_eg_8x16_n12 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .cycle_i  (cycle),
+      .started_i(started),
+      .done_o   (done[15]),
+      .errors_o (errors[15]),
+      .checked_o(checked[15])
   );
 
   // ==========================================================================

@@ -20,10 +20,10 @@ module tb_sorter_shape
     output int   checked_o
 );
 
-  // Stated latency from the cycle of the last batch to out_valid_o
-  localparam int LATENCY = 6;
+  // Latency that dbk_top relies on, from the cycle of the last batch to out_valid_o
+  localparam int LATENCY = dbk_sorter_pkg::sorter_latency(BATCH, NUM_BATCHES, NUM_OUT);
   localparam int NUM_CAND = BATCH * NUM_BATCHES;
-  localparam int NUM_MODES = 8;
+  localparam int NUM_MODES = 9;
 
   typedef enum int {
     MODE_RANDOM,
@@ -33,7 +33,8 @@ module tb_sorter_shape
     MODE_EQUAL,
     MODE_FULL,
     MODE_EXTREME,
-    MODE_DIRTY_EMPTY
+    MODE_DIRTY_EMPTY,
+    MODE_LAST_ONLY
   } mode_e;
 
   logic               in_valid;
@@ -55,6 +56,14 @@ module tb_sorter_shape
       .out_valid_o(out_valid),
       .out_list_o (out_list)
   );
+
+  // Network shape for the record
+  initial begin
+    $display("shape %0dx%0d->%0d: %0d compare levels, %0d batch levels, %0d compares, latency %0d",
+             BATCH, NUM_BATCHES, NUM_OUT, dbk_sorter_pkg::sorter_levels(BATCH, NUM_BATCHES, NUM_OUT
+             ), dbk_sorter_pkg::batch_depth(BATCH, NUM_OUT), dbk_sorter_pkg::sorter_compares(
+             BATCH, NUM_BATCHES, NUM_OUT), LATENCY);
+  end
 
   // ==========================================================================
   // Reference sort
@@ -108,9 +117,10 @@ module tb_sorter_shape
         if (roll < 40) obj = '0;
       end
       MODE_SPARSE: if (roll < 90) obj = '0;
-      MODE_EMPTY:  obj = '0;
-      MODE_EQUAL:  obj.et = common;
-      MODE_FULL:   obj.et = OBJ_ET_W'($urandom_range(1, 300));
+      MODE_EMPTY: obj = '0;
+      MODE_EQUAL: obj.et = common;
+      MODE_FULL: obj.et = OBJ_ET_W'($urandom_range(1, 300));
+      MODE_LAST_ONLY: obj = '0;
       MODE_EXTREME: begin
         obj.et = (roll < 40) ? OBJ_ET_MAX : ((roll < 80) ? '0 : OBJ_ET_W'($urandom_range(2)));
         if ($urandom_range(9) == 0) obj = '0;
@@ -155,8 +165,13 @@ module tb_sorter_shape
       bit aborted;
 
       mode   = mode_e'(n % NUM_MODES);
-      common = OBJ_ET_W'($urandom_range(0, 40));
+      common = ((n / NUM_MODES) % 2 == 1) ? OBJ_ET_MAX : OBJ_ET_W'($urandom_range(0, 40));
       for (int t = 0; t < NUM_CAND; t++) candidates[t] = random_object(mode, common);
+
+      // One valid tile, somewhere in the last batch
+      if (mode == MODE_LAST_ONLY) begin
+        candidates[NUM_CAND-1-$urandom_range(BATCH-1)] = random_object(MODE_FULL, common);
+      end
 
       // Batches on consecutive cycles, with single idle cycles between them, or
       // spread so that the last one comes just before the next crossing
