@@ -120,15 +120,18 @@ compare-select levels.
    Pile-up terms of the last rows                  T0+18   T0+17
    Jet batches with subtraction                    T0+20   T0+19
    Energy sums                                     -       T0+22
-   Cluster sorter                                  T0+29   T0+22
-   Jet sorter                                      T0+26   T0+25
-   First output word                               T0+31   T0+28
+   Jet sorter                                      T0+26   T0+27
+   Cluster sorter                                  T0+29   T0+29
+   First output word                               T0+31   T0+32
    ==============================================  ======  ========
 
-The measured column was read from the top-level simulation (make top-smoke).
-``dbk_top`` sets OUT_START_DELAY to 23 cycles after ``rows_first``, the
-smallest value that takes the jet list of a crossing inside the formatter's
-window.
+The measured column was read from the top-level simulation (make top-smoke),
+and the sorter rows follow from the sorter latency of section 7.3. ``dbk_top``
+derives OUT_START_DELAY from the cycles at which the last cluster batch, the
+last jet batch and the sums leave their units and from the two sorter
+latencies. The formatter takes the latest of the three results, which is the
+cluster list in the default build and the sums in the small build. This gives
+27 cycles after ``rows_first`` in the default build and 17 in the small build.
 
 5. Output Formatter
 ===================
@@ -205,3 +208,114 @@ sink always ready is given below.
    ==================================  ==========  ===================
    62-word event, back to back         66          make unit-readout
    ==================================  ==========  ===================
+
+7. Object Sorter
+================
+
+7.1 Sort key
+------------
+
+``dbk_sorter`` is a feed-forward network of compare-exchange elements. One
+instance sorts the jet candidates and one the cluster candidates, and both come
+from the one module, whose shape follows from BATCH, NUM_BATCHES and NUM_OUT.
+
+Every compare-exchange orders two entries by the key {valid, E_T, inverted tile
+index} and places the larger key on the lower-numbered wire. The tile index is
+carried beside each entry as the batch number followed by the position in the
+batch, which orders the tiles exactly as the tile index of the Dubreka-CJT
+Interface (section 6.6, Sorting). Every valid key is therefore unique, and
+the output list does not depend on the arrangement of the comparators. An
+empty tile is cleared to the all-zero object with index 0 as it enters, so all
+empty keys are equal and below every valid key, and an empty output slot is
+zero.
+
+7.2 Structure
+-------------
+
+One batch network sorts the batches of a crossing in turn, one per cycle. It is
+a Batcher odd-even merge sort on the power of two at or above BATCH, with
+constant empty entries on the extra wires. Compare-exchanges whose outputs
+cannot reach the first KEEP = min(BATCH, NUM_OUT) wires are removed, and an
+exchange with a constant empty input is reduced to wiring.
+
+Every sorted batch except the last is written into its own holding register.
+When the last batch leaves the network, a tree of top-K merges combines it with
+the held batches. A merge node takes two sorted lists A and B, padded with
+empty entries to P, the power of two at or above its output length, and places
+the larger of A[i] and B[P-1-i] on wire i. This gives the P largest entries as a
+bitonic list, which the half-cleaners of a bitonic merge then sort. The node is
+pruned to its output length like the batch network. Where both lists fit in P
+wires, the first level is wiring only. A node without a right child merges its
+list with an all-empty one, so that all nodes of a tree level have the same
+latency.
+
+The tree reads the holding registers in the cycle in which the last batch
+leaves the network. Batch 0 of the next crossing reaches its holding register
+one cycle later at the earliest, so the batches of consecutive crossings can
+follow each other without a gap.
+
+7.3 Pipeline and latency
+------------------------
+
+A register follows every second compare level, counted along the path of the
+last batch through the batch network and the tree, and the output list is
+registered. A level that is wiring only after pruning is not counted. Each
+stage therefore contains at most two compare-exchange levels, each one
+comparison of a key of 1 + 16 + index bits and a multiplexer of the object and
+its index. The latency from the cycle of the last batch on ``in_valid_i`` to
+``out_valid_o`` is the number of registers on that path. The package
+``dbk_sorter_pkg`` computes it (``sorter_latency``), and ``dbk_top`` derives
+OUT_START_DELAY from it. No input can stall the sorter or change its latency.
+
+The shapes of the shipped instances are given in the table below. The batch
+network and tree columns give comparators and compare levels, the tree as
+nodes times comparators per node for each tree level.
+
+.. table:: Sorter instances
+
+   ========  ========  ==========  ============  ================  ===========  ======  =======
+   Build     Instance  Batches     Batch net     Merge tree        Comparators  Levels  Stages
+   ========  ========  ==========  ============  ================  ===========  ======  =======
+   default   jet       4 x 8       19, 6         2 x 32, 1 x 48    131          15      8
+   default   cluster   4 x 32      174, 15       2 x 48, 1 x 48    318          25      13
+   small     jet       1 x 2       1, 1          none              1            1       1
+   small     cluster   1 x 8       19, 6         none              19           6       3
+   ========  ========  ==========  ============  ================  ===========  ======  =======
+
+The stages column is also the sorter latency in cycles. The default build keeps
+16 objects and the small build 8. The first output word leaves 32 cycles
+after T0 in the default build (make top-smoke) and 22 in the small build
+(make top-small), the same for every crossing. A default-build merge
+node of two 16-entry lists has 16 selecting comparators and 32 in four
+half-cleaner levels, and a node of two 8-entry lists has the 32 half-cleaner
+comparators only. ``make unit-sorter`` prints the levels, comparators and
+latency of every shape it tests.
+
+The cluster instance of the default build was synthesized and timed alone
+with the input and output budgets of the block constraints. The results are
+given in the table below.
+
+.. table:: Cluster sorter synthesis, default build
+
+   ===================================  ===========  ============================================
+   Result                               Value        Measured by
+   ===================================  ===========  ============================================
+   Cells                                144,554      make synth-unit UNIT=dbk_sorter
+   Flip-flops                           14,608       make synth-unit UNIT=dbk_sorter
+   Worst setup slack, slow corner       875 ps       make synth-unit UNIT=dbk_sorter
+   Worst hold slack, fast corner        37 ps        make synth-unit UNIT=dbk_sorter
+   ===================================  ===========  ============================================
+
+The worst setup path starts at ``in_batch_i`` with its 556 ps input budget and
+ends after the first two compare levels. The jet instance was not synthesized
+alone. Its keys are two bits shorter and its stages hold the same two levels.
+
+7.4 Checks
+----------
+
+Concurrent assertions in the sorter check that the output list is ordered by
+the key including the tile index, that valid entries come before empty ones and
+empty entries are zero, and that ``out_valid_o`` follows the last batch of a
+crossing after exactly the latency of section 7.3. Each network checks the
+order of its own output list, and the nodes of one tree level check that they
+run in step.
