@@ -249,10 +249,10 @@ wires, the first level is wiring only. A node without a right child merges its
 list with an all-empty one, so that all nodes of a tree level have the same
 latency.
 
-The tree reads the holding registers in the cycle in which the last batch
-leaves the network. Batch 0 of the next crossing reaches its holding register
-one cycle later at the earliest, so the batches of consecutive crossings can
-follow each other without a gap.
+The first tree stage takes the holding registers together with the last
+batch. Batch 0 of the next crossing overwrites its holding register at the
+earliest on the edge at which that stage samples the old contents, so the
+batches of consecutive crossings can follow each other without a gap.
 
 7.3 Pipeline and latency
 ------------------------

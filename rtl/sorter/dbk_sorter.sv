@@ -123,9 +123,9 @@ module dbk_sorter
   // ==========================================================================
   // Sorted batches
   // ==========================================================================
-  // The tree reads the held batches in the cycle in which the last batch
-  // leaves the network, one cycle before batch 0 of the next crossing can be
-  // written at the earliest.
+  // Batch 0 of the next crossing may follow the last batch directly. It
+  // overwrites its holding register at the earliest on the edge at which the
+  // first tree stage samples the old contents.
   obj_t [NUM_BATCHES-1:0][KEEP-1:0]              leaf_obj;
   logic [NUM_BATCHES-1:0][KEEP-1:0][INDEX_W-1:0] leaf_index;
   logic                                          leaf_valid;
