@@ -106,6 +106,8 @@ module dbk_esums
         .OPERANDS(TOWER_OPERANDS),
         .WIDTH   (GROUP_COL_W)
     ) u_csa (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
         .operands_i(operands),
         .sum_o     (sum),
         .carry_o   (carry)
@@ -161,6 +163,8 @@ module dbk_esums
       .OPERANDS(CORE_PHI),
       .WIDTH   (ET_PART_W)
   ) u_et_csa (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
       .operands_i(et_operands),
       .sum_o     (et_sum),
       .carry_o   (et_carry)
@@ -221,6 +225,8 @@ module dbk_esums
       .OPERANDS(CORE_PHI + 1),
       .WIDTH   (EXY_ACC_W)
   ) u_ex_csa (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
       .operands_i(ex_operands),
       .sum_o     (ex_sum),
       .carry_o   (ex_carry)
@@ -230,6 +236,8 @@ module dbk_esums
       .OPERANDS(CORE_PHI + 1),
       .WIDTH   (EXY_ACC_W)
   ) u_ey_csa (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
       .operands_i(ey_operands),
       .sum_o     (ey_sum),
       .carry_o   (ey_carry)
@@ -409,6 +417,8 @@ module dbk_esums
       .OPERANDS(JET_BATCH + 1),
       .WIDTH   (HT_ACC_W)
   ) u_ht_csa (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
       .operands_i(ht_operands),
       .sum_o     (ht_sum),
       .carry_o   (ht_carry)

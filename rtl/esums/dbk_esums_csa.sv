@@ -6,6 +6,8 @@ module dbk_esums_csa #(
     parameter int OPERANDS = 8,
     parameter int WIDTH    = 16
 ) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     input  logic [OPERANDS-1:0][WIDTH-1:0] operands_i,
     output logic [   WIDTH-1:0]            sum_o,
     output logic [   WIDTH-1:0]            carry_o
@@ -100,5 +102,22 @@ module dbk_esums_csa #(
     assign sum_o   = g_level[LEVELS-1].out_ops[0];
     assign carry_o = g_level[LEVELS-1].out_ops[1];
   end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  // The tree is combinational, and the clock and reset serve only the checks.
+`ifndef SYNTHESIS
+  logic [WIDTH-1:0] operand_total;
+
+  always_comb begin
+    operand_total = '0;
+    for (int i = 0; i < OPERANDS; i++) begin
+      operand_total += operands_i[i];
+    end
+  end
+`endif
+
+  `DBK_ASSERT(sum_preserved_a, WIDTH'(sum_o + carry_o) == operand_total, clk_i, rst_ni)
 
 endmodule

@@ -161,6 +161,7 @@ module dbk_tower_cal
       for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
         dbk_tower_cal_layer u_layer (
             .clk_i   (clk_i),
+            .rst_ni  (rst_ni),
             .raw_i   (data_q[lane][slot*SLOT_W+layer*RAW_W+:RAW_W]),
             .cal_i   (selected[layer]),
             .value_o (value[layer]),

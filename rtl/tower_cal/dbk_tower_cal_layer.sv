@@ -7,6 +7,7 @@ module dbk_tower_cal_layer
   import dbk_cal_pkg::*;
 (
     input  logic                  clk_i,
+    input  logic                  rst_ni,
     input  logic      [RAW_W-1:0] raw_i,
     input  cal_word_t             cal_i,
     output logic      [ ET_W-1:0] value_o,
@@ -76,5 +77,17 @@ module dbk_tower_cal_layer
   end
 
   assign masked_o = mask_s3_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `DBK_ASSERT_KNOWN(cal_known_a, cal_i, clk_i, rst_ni)
+  `DBK_ASSERT(product_fits_a, (32'(excess_q) * 32'(gain_q) + 32'(ROUND)) >> PRODUCT_W == '0, clk_i,
+              rst_ni)
+  `DBK_ASSERT(masked_reads_zero_a, mask_s3_q |-> value_o == '0, clk_i, rst_ni)
+  `DBK_ASSERT(saturated_stays_saturated_a, sat_s3_q && !mask_s3_q |-> value_o == ET_SAT, clk_i,
+              rst_ni)
+  `DBK_ASSERT(noise_cut_a, value_o != '0 |-> value_o >= ET_W'(noise_s3_q) || sat_s3_q, clk_i,
+              rst_ni)
 
 endmodule
