@@ -68,6 +68,30 @@ the bus and read back. The active copy drives the logic and is loaded from the
 shadow in the cycle of ``cfg_commit``, a one-cycle pulse from ``dbk_ctrl``.
 ``cnt_clear`` is a one-cycle pulse that clears every error counter.
 
+The scalar physics registers of ``dbk_egamma``, ``dbk_jet`` and ``dbk_pileup``,
+and HT_THRESHOLD with the COS and SIN table of ``dbk_esums``, are held in one
+parameterized block, ``dbk_param_regs``. Each unit passes it a field list
+(address, width, reset value and sign extension on read) and its address ranges,
+and takes the active copies back as one vector in the layout of its own packed
+configuration struct. An address inside the ranges that matches no field is
+answered with an error. The byte strobes are merged once, with the word read
+back for the addressed field, and only that field is loaded. The calibration
+table keeps its own block, because one address comparator per field would not
+scale to its 2 x NUM_TOWERS words. The table below gives, in cycles after the
+request, when each block loads the shadow and when its response is ready.
+
+.. table:: Register block timing
+
+   ================  ==================  =============  ==============
+   Unit              Request registered  Shadow loaded  Response ready
+   ================  ==================  =============  ==============
+   dbk_egamma        no                  1              1
+   dbk_jet           no                  1              1
+   dbk_pileup        no                  1              1
+   dbk_esums         yes                 2              2
+   dbk_tower_cal     yes                 2              3
+   ================  ==================  =============  ==============
+
 3. Crossing Schedule
 ====================
 
