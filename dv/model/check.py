@@ -5,6 +5,7 @@
 
 import os
 import sys
+from bisect import bisect_right
 from collections import Counter
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -13,9 +14,11 @@ from config import LATENCY_LIMIT, Build
 from counters import CounterCheck
 from frames import output_field, output_frame, record_words
 from independent import ACCURACY_RUN_CROSSINGS, SCIPY_ERROR, IndependentCheck
-from links import STATUS_GOOD, STATUS_NAMES, align_epoch, split_lanes
+from links import STATUS_GOOD, STATUS_NAMES, align_epoch, align_variants, split_lanes
 from logs import LogError, read_run
 from readout import ReadoutCheck
+from spy import (IN_ENTRIES, MASK32, RULE_PLAYBACK_STOP, SpyCheck, played_words,
+                 session_candidates)
 from timing import Timeline
 from trigger import process_crossing
 
@@ -45,6 +48,8 @@ class Checker:
     def __init__(self, rundir, latency_hint=None):
         self.rundir = rundir
         self.latency_hint = latency_hint
+        self.playback_notes = []
+        self.met_notes = []
         self.expected_frames = {}
         self.timeline = None
         self.failures = []
@@ -67,7 +72,7 @@ class Checker:
     # ------------------------------------------------------------------------
     # Output frames of one epoch
     # ------------------------------------------------------------------------
-    def place(self, crossings, mine, seen):
+    def place(self, crossings, mine, seen, report=True):
         """Latency from T0 that puts the most frames on a crossing with their labels.
 
         Only the placement uses the labels. Every placed frame is still compared in
@@ -91,7 +96,7 @@ class Checker:
                 best_count = count
         if best_count == 0:
             best = first
-        if best != first:
+        if best != first and report:
             self.failures.append(f"first output frame after the reset in cycle "
                                  f"{crossings[0].cycle} is not the frame of the first crossing")
         return best
@@ -116,6 +121,20 @@ class Checker:
         settings += [(c.cycle, (c.physics.scalars["LOCK_GOOD"], c.physics.scalars["LOCK_BAD"]))
                      for c in crossings]
         aligned = align_epoch(streams, reads, settings, epoch.release, epoch.stop)
+        spy = self.timeline.spy
+        sessions = [s for s in spy.sessions if s.epoch == epoch.number]
+        in_armings = [a for a in spy.armings if a.epoch == epoch.number and a.spy == "in"]
+        if sessions:
+            before = [a for a in in_armings
+                      if a.stopped is not None and a.stopped < sessions[0].on_low]
+            for arming in before:
+                self.check_in_spy(arming, crossings, aligned)
+            in_armings = [a for a in in_armings if a not in before]
+            mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
+            latency = self.place(crossings, mine, seen, report=False) if mine else None
+            aligned = self.playback_alignment(epoch, streams, reads, settings, sessions, seen,
+                                              latency)
+            self.exclude_relock(epoch, streams, sessions)
         for crossing in crossings:
             outcomes = [aligned[lane][crossing.index] for lane in lanes]
             if crossing.excluded is None and not all(o[2] for o in outcomes):
@@ -140,12 +159,16 @@ class Checker:
         if not 0 <= latency <= LATENCY_LIMIT:
             self.failures.append(f"latency {latency} cycles from T0 is outside 0..{LATENCY_LIMIT}")
 
+        self.resolve_met_writes(crossings, aligned, seen, latency)
+
         spans = []
         for low, high, _ in epoch.exclusions:
             spans.append((low + ALIGN_LATENCY_MIN + 8 + latency,
                           high + ALIGN_LATENCY_MAX + 8 + latency + 9))
 
         placed = set()
+        frames = {}
+        failed_masks = {}
         for crossing in crossings:
             outcomes = [aligned[lane][crossing.index] for lane in lanes]
             frame_cycle = crossing.t0 + latency
@@ -172,6 +195,8 @@ class Checker:
                 self.expected_frames[frame_cycle] = expected
             if crossing.excluded is not None:
                 continue
+            frames[crossing.index] = expected
+            failed_masks[crossing.index] = failed
             self.records[(epoch.number, crossing.index)] = record_words(
                 result, crossing.data_bcn, crossing.data_orbit, crossing.seq, failed)
 
@@ -201,6 +226,199 @@ class Checker:
                 continue
             self.case(None, f"output frame at cycle {frame_cycle}", "no frame",
                       "frame that matches no crossing")
+
+        for arming in in_armings:
+            self.check_in_spy(arming, crossings, aligned)
+        for arming in spy.armings:
+            if arming.epoch == epoch.number and arming.spy == "out":
+                self.check_out_spy(arming, crossings, latency, frames, failed_masks)
+
+    def resolve_met_writes(self, crossings, aligned, seen, latency):
+        """Pick, per physics write that met a copy, the set its crossings were run with."""
+        groups = {}
+        for crossing in crossings:
+            if crossing.alt_physics is not None and crossing.excluded is None:
+                groups.setdefault(crossing.alt_group, []).append(crossing)
+        for boundary, members in sorted(groups.items()):
+            votes = [0, 0]
+            for crossing in members:
+                observed = seen.get(crossing.t0 + latency)
+                if observed is None:
+                    continue
+                failed = 0
+                words = []
+                for lane in range(self.build.num_lanes):
+                    status, frame, _ = aligned[lane][crossing.index]
+                    if status != STATUS_GOOD:
+                        failed |= 1 << lane
+                    words.append(frame)
+                for choice, physics in enumerate((crossing.physics, crossing.alt_physics)):
+                    result = process_crossing(self.build, physics, words, failed)
+                    if output_frame(result, crossing.data_bcn, crossing.data_orbit,
+                                    failed) == observed:
+                        votes[choice] += 1
+            included = votes[1] > votes[0]
+            self.met_notes.append(
+                f"physics write met the copy at cycle {boundary}: {len(members)} crossings, "
+                f"{votes[0]} match the write outside that copy and {votes[1]} inside, taken as "
+                f"{'inside' if included else 'outside'}")
+            if included:
+                for crossing in members:
+                    crossing.physics = crossing.alt_physics
+
+    # ------------------------------------------------------------------------
+    # Spies and playback
+    # ------------------------------------------------------------------------
+    def check_in_spy(self, arming, crossings, aligned):
+        lanes = range(self.build.num_lanes)
+
+        def word(index, entry_word, apb_word):
+            if index >= len(crossings) or crossings[index].excluded is not None:
+                return None
+            lane, half = divmod(apb_word, 2)
+            if lane >= self.build.num_lanes:
+                return None
+            status, words, decided = aligned[lane][index]
+            if not decided or status != STATUS_GOOD:
+                return None
+            return words[entry_word] >> (32 * half) & MASK32
+
+        def failed(index):
+            if index >= len(crossings):
+                return None
+            outcomes = [aligned[lane][index] for lane in lanes]
+            if not all(o[2] for o in outcomes):
+                return None
+            return any(o[0] != STATUS_GOOD for o in outcomes)
+
+        arming.checked = True
+        self.spies.check(arming, crossings, 0, word, failed)
+
+    def check_out_spy(self, arming, crossings, latency, frames, failed_masks):
+        def word(index, entry_word, apb_word):
+            frame = frames.get(index)
+            if frame is None:
+                return None
+            lane, half = divmod(apb_word, 2)
+            return frame[9 * lane + entry_word] >> (32 * half) & MASK32
+
+        def failed(index):
+            mask = failed_masks.get(index)
+            return None if mask is None else mask != 0
+
+        arming.checked = True
+        self.spies.check(arming, crossings, latency, word, failed)
+
+    def playback_alignment(self, epoch, streams, reads, settings, sessions, seen, latency):
+        """Alignment with the played words, for the first played crossing that fits best.
+
+        The enabling write can take effect anywhere between its setup phase and PREADY,
+        so each crossing it allows is tried on the frames that follow it.
+        """
+        crossings = epoch.crossings
+        for number, session in enumerate(sessions):
+            session.candidates = session_candidates(session, crossings)
+            if not session.candidates:
+                self.failures.append(f"PLAYBACK enabled in cycle {session.on_high} with no "
+                                     "crossing after it")
+                return self.played_alignment(epoch, streams, reads, settings, [])
+            scores = []
+            for start in session.candidates:
+                session.start = start
+                aligned = self.played_alignment(epoch, streams, reads, settings,
+                                                sessions[:number + 1], quiet=True)
+                scores.append((self.playback_score(crossings, aligned, start, seen, latency),
+                               -start))
+            session.start = -max(scores)[1]
+            self.playback_notes.append(
+                f"playback enabled in cycles {session.on_low}..{session.on_high}: first played "
+                f"crossing {session.start} (cycle {crossings[session.start].cycle}), "
+                f"candidates {session.candidates} matched {[s for s, _ in scores]} frames")
+        return self.played_alignment(epoch, streams, reads, settings, sessions)
+
+    def exclude_relock(self, epoch, streams, sessions):
+        """Crossings whose lanes relock after a PLAYBACK clear cut a played frame."""
+        for session in sessions:
+            if session.off_low is None:
+                continue
+            later = [cycles[bisect_right(cycles, session.off_high)] for cycles, _ in streams
+                     if bisect_right(cycles, session.off_high) < len(cycles)]
+            resumed = min(later) if later else epoch.stop
+            for crossing in epoch.crossings:
+                scalars = crossing.physics.scalars
+                relock = (scalars["LOCK_BAD"] + scalars["LOCK_GOOD"] + 4) * 9
+                if session.off_low - 100 <= crossing.cycle <= resumed + relock:
+                    crossing.excluded = RULE_PLAYBACK_STOP
+
+    def playback_score(self, crossings, aligned, start, seen, latency):
+        """Frames after the first played crossing that the model reproduces."""
+        if latency is None:
+            return 0
+        score = 0
+        for index in range(start, min(start + 2 * IN_ENTRIES, len(crossings))):
+            crossing = crossings[index]
+            observed = seen.get(crossing.t0 + latency)
+            if crossing.excluded is not None or observed is None:
+                continue
+            failed = 0
+            words = []
+            for lane in range(self.build.num_lanes):
+                status, frame, _ = aligned[lane][index]
+                if status != STATUS_GOOD:
+                    failed |= 1 << lane
+                words.append(frame)
+            result = process_crossing(self.build, crossing.physics, words, failed)
+            if output_frame(result, crossing.data_bcn, crossing.data_orbit, failed) == observed:
+                score += 1
+        return score
+
+    def played_alignment(self, epoch, streams, reads, settings, sessions, quiet=False):
+        crossings = epoch.crossings
+        num_lanes = self.build.num_lanes
+        forever = 1 << 62
+        reads = [list(lane_reads) for lane_reads in reads]
+        played_early = [[] for _ in range(num_lanes)]
+        played_late = [[] for _ in range(num_lanes)]
+        silent = []
+        for session in sessions:
+            image = session.arming.image if session.arming is not None else {}
+            cut_early = session.off_low if session.off_low is not None else forever
+            cut_late = session.off_high if session.off_high is not None else forever
+            early, tags, unknown = played_words(session, crossings, image, num_lanes, cut_early)
+            late, _, _ = played_words(session, crossings, image, num_lanes, cut_late)
+            if unknown and not quiet:
+                self.failures.append(f"playback from cycle {session.on_high} plays input spy "
+                                     f"entries {sorted(unknown)} that the model does not know")
+            for lane in range(num_lanes):
+                played_early[lane] += early[lane]
+                played_late[lane] += late[lane]
+            for index, tag in tags.items():
+                if session.off_low is not None and crossings[index].cycle >= session.off_low:
+                    continue
+                for lane in range(num_lanes):
+                    read_cycle, _, enabled, limit = reads[lane][index]
+                    reads[lane][index] = (read_cycle, tag, enabled, limit)
+            silent.append((session.on_low, cut_late))
+
+        variants = []
+        for lane in range(num_lanes):
+            cycles, words = streams[lane]
+            kept = [(c, w) for c, w in zip(cycles, words)
+                    if not any(low <= c <= high for low, high in silent)]
+            for low, high in [(s.on_low, s.on_high) for s in sessions] + \
+                    [(s.off_low, s.off_high) for s in sessions if s.off_low is not None]:
+                if not quiet and any(low <= c <= high for c in cycles):
+                    self.failures.append(f"lane {lane} has link words during the PLAYBACK "
+                                         f"write of cycles {low}..{high}, not modelled")
+                    break
+            lane_variants = []
+            for played in (played_early[lane], played_late[lane]):
+                merged = sorted(kept + played)
+                stream = ([c for c, _ in merged], [w for _, w in merged])
+                if not lane_variants or stream != lane_variants[0][0]:
+                    lane_variants.append((stream, epoch.release))
+            variants.append(lane_variants)
+        return align_variants(variants, reads, settings, epoch.stop)
 
     # ------------------------------------------------------------------------
     # Whole run
@@ -238,11 +456,17 @@ class Checker:
 
         independent = IndependentCheck(self.build)
         self.counters = CounterCheck(self.build)
+        self.spies = SpyCheck(self.build)
         if SCIPY_ERROR is None:
             for epoch in timeline.epochs:
                 self.check_epoch(epoch, streams, seen, independent)
         else:
             independent = None
+
+        for arming in timeline.spy.armings:
+            if arming.accesses and not arming.checked:
+                self.failures.append(f"{arming.spy}put spy window read after the arming in "
+                                     f"cycle {arming.high} was not checked")
 
         readout = ReadoutCheck(self.records)
         readout.run(timeline.epochs, self.logs.ro_words)
@@ -308,6 +532,15 @@ class Checker:
                   f"{timeline.orbit_errors} unexpected orbit markers")
             for note in timeline.notes:
                 print(f"note       {note}")
+            spies = self.spies
+            print(f"spies      {spies.armings_checked} captures checked, {spies.words_compared} "
+                  f"words compared, {spies.words_unknown} not predicted, {spies.failures} "
+                  f"failures")
+            for note in spies.notes + self.playback_notes + self.met_notes:
+                print(f"note       {note}")
+            for case in spies.cases:
+                self.case(*case)
+            self.mismatches += max(0, spies.failures - len(spies.cases))
             for transfer, text in timeline.apb_mismatches[:MAX_CASES]:
                 self.case(None, f"apb.log line {transfer.line} {'W' if transfer.write else 'R'} "
                           f"{transfer.addr:05x}", text, f"err {transfer.err} data {transfer.data:08x}")

@@ -243,28 +243,37 @@ def run_lane(stream, reads, settings, start, stop):
 
 
 def align_epoch(streams, reads_by_lane, settings, release, stop):
-    """Alignment results per lane, with both possible reset-release points tried.
-
-    The two runs are compared until their receiver states agree, which they
-    keep doing from then on because they see the same words.
-    """
-    results = []
-    for lane, stream in enumerate(streams):
-        reads = reads_by_lane[lane]
+    """Alignment results per lane, with both possible reset-release points tried."""
+    variants = []
+    for stream in streams:
         cycles = stream[0]
         unsure = (np.searchsorted(cycles, release + RESET_SETTLE)
                   > np.searchsorted(cycles, release))
-        early = run_lane(stream, reads, settings, release, stop)
-        late = run_lane(stream, reads, settings, release + RESET_SETTLE, stop) if unsure else None
+        variants.append([(stream, release)] + ([(stream, release + RESET_SETTLE)] if unsure
+                                               else []))
+    return align_variants(variants, reads_by_lane, settings, stop)
+
+
+def align_variants(variants_by_lane, reads_by_lane, settings, stop):
+    """Alignment results per lane over every variant of its input.
+
+    A variant is a word stream and the cycle from which the receiver takes it. The
+    variants are compared until their receiver states agree, which they keep doing
+    from then on because they see the same words. An outcome is decided when every
+    variant still running gives it.
+    """
+    results = []
+    for lane, variants in enumerate(variants_by_lane):
+        reads = reads_by_lane[lane]
+        runs = [run_lane(stream, reads, settings, start, stop) for stream, start in variants]
         merged = []
-        for first in early:
-            if late is not None:
-                second = next(late)
-                same = first[:2] == second[:2]
-                merged.append((first[0], first[1], same))
-                if same and first[2].signature() == second[2].signature():
-                    late = None
-            else:
-                merged.append((first[0], first[1], True))
+        for first in runs[0]:
+            others = [next(run) for run in runs[1:]]
+            same = all(first[:2] == other[:2] for other in others)
+            merged.append((first[0], first[1], same))
+            signature = first[2].signature()
+            runs = [runs[0]] + [run for run, other in zip(runs[1:], others)
+                                if not (first[:2] == other[:2]
+                                        and other[2].signature() == signature)]
         results.append(merged)
     return results

@@ -21,6 +21,7 @@ from frames import (crc16_bits, frame_crc_field, link_crc, link_crc_payload,
                     make_link_frame, object_word, output_frame, record_words)
 from links import STATUS_CRC, STATUS_GOOD, STATUS_UNLOCKED, Lane
 from logs import Transfer
+from spy import Arming, SpyCheck, SpyTracker, played_words, Session
 from timing import Epoch
 from trigger import (Result, Sums, TriggerObject, box_sum, calibrate_layer, energy_sums,
                      find_clusters, find_jets, leading, local_maximum, pileup_density,
@@ -298,6 +299,87 @@ def test_counters():
 
 
 # ----------------------------------------------------------------------------
+# Spy rules, spy contents and playback words
+# ----------------------------------------------------------------------------
+class FakeCrossing:
+    def __init__(self, index):
+        self.index = index
+        self.cycle = 1000 + 9 * index
+        self.align_latency = 30
+        self.t0 = self.cycle + 38
+        self.l1a = 0
+        self.data_bcn = index % 64
+        self.excluded = None
+
+
+def spy_transfer(line, cycle, addr, data=0, write=False, strb=0xF):
+    return Transfer(cycle=cycle, write=write, addr=addr, data=data, strb=strb if write else 0,
+                    err="0", setup=cycle - 20, line=line)
+
+
+def test_spy():
+    tracker = SpyTracker()
+    tracker.control(0, spy_transfer(1, 2000, 0x00200, 1, True), 1, {"in": 0x50, "out": 0})
+    expect("input spy window refused while armed", tracker.window_error("in", 2010, 0), "1")
+    expect("PLAYBACK refused while the input spy is armed", tracker.playback_error(1, 2010), "1")
+    expect("input spy arm refused during playback", tracker.control_error(1, 1), "1")
+    expect("output spy window free while only the input spy is armed",
+           tracker.window_error("out", 2010, 0), "0")
+    expect("input spy window refused during playback", tracker.window_error("in", 9999, 1), "1")
+
+    # A command trigger on crossing 60 or 61 with IN_POST 5: ring of crossings 50 to 65
+    crossings = [FakeCrossing(i) for i in range(200)]
+
+    def word(index, entry_word, apb_word):
+        return (index << 12 | entry_word << 8 | apb_word) & 0xFFFFFFFF
+
+    def failed(index):
+        return False
+
+    def arming_with(reads, oldest):
+        arming = Arming(spy="in", epoch=0, low=1000 + 9 * 20 - 40, high=1000 + 9 * 20 - 5,
+                        sources=0, post=5, bcn=0)
+        arming.commands.append((1000 + 9 * 60 + 30, 1000 + 9 * 60 + 32))
+        arming.stopped = 2000
+        arming.oldest = oldest
+        arming.accesses = reads
+        return arming
+
+    # First recorded crossing 17, so crossing 50 sits in entry (50 - 17) mod 16 = 1
+    def ring_reads(last, corrupt=False):
+        reads = []
+        for entry in range(16):
+            index = last - 15 + (entry - (last - 15 - 17)) % 16
+            data = word(index, 3, 1) ^ (1 if corrupt and entry == 4 else 0)
+            reads.append((spy_transfer(len(reads) + 10, 3000, 0x40000 + 0x200 * (9 * entry + 3)
+                                       + 4, data), 9 * entry + 3, 1))
+        return reads
+
+    check = SpyCheck(small_build())
+    check.check(arming_with(ring_reads(65), (65 - 15 - 17) % 16), crossings, 0, word, failed)
+    expect("input spy ring of a command trigger matches", check.failures, 0)
+    check.check(arming_with(ring_reads(65, True), (65 - 15 - 17) % 16), crossings, 0, word,
+                failed)
+    expect("input spy word with one flipped bit is caught", check.failures, 1)
+    check.check(arming_with(ring_reads(65), 5), crossings, 0, word, failed)
+    expect("wrong oldest entry in SPY_STATUS is caught", check.failures, 2)
+    check.check(arming_with(ring_reads(73), (73 - 15 - 17) % 16), crossings, 0, word, failed)
+    expect("ring ending eight crossings late is caught", check.failures, 3)
+
+    # Playback from crossing 100: word w of entry e at phase w + 2
+    image = {}
+    for row in range(144):
+        for apb_word in range(2):
+            image[(row, apb_word)] = row << 4 | apb_word
+    session = Session(epoch=0, on_low=1800, on_high=1890, arming=None)
+    session.start = 100
+    streams, tags, unknown = played_words(session, crossings, image, 1, 1000 + 9 * 102 + 5)
+    expect("played words of the first two entries and a cut third",
+           (len(streams[0]), streams[0][0], streams[0][9], streams[0][-1][0], unknown),
+           (22, (1902, 1 << 32), (1911, 145 << 32 | 144), 1923, set()))
+
+
+# ----------------------------------------------------------------------------
 # Checker against its own loopback logs, then with faults in them
 # ----------------------------------------------------------------------------
 def run_check(rundir, extra_env=None):
@@ -428,6 +510,7 @@ def main():
     test_lane()
     test_independent()
     test_counters()
+    test_spy()
     test_checker()
     for text in failures:
         print(f"FAIL  {text}")

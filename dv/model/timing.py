@@ -4,10 +4,12 @@
 
 from dataclasses import dataclass, field
 
-from config import (CONTROL_ADDR, CROSSING_CYCLES, ORBIT_LENGTH_ADDR, PLAYBACK_ADDR,
+from config import (CONTROL_ADDR, CROSSING_CYCLES, IN_SPY_CONFIG_ADDR, ORBIT_LENGTH_ADDR,
+                    OUT_SPY_CONFIG_ADDR, PLAYBACK_ADDR,
                     RUN_IDLE, RUN_NAMES, RUN_RUNNING, RUN_STARTING, RUN_STOPPING, SEQ_MOD,
                     STROBE_CONFIRM_ADDR, RegisterFile, decode, strobe_mask)
 from links import RESET_SETTLE
+from spy import RULE_PLAYBACK_STOP, SPY_STATUS_ADDR, SpyTracker, window_kind
 
 # Phase-0 cycle to the last output word: ALIGN_LATENCY 34, eight words, the
 # latency limit of 45 and the nine output words, rounded up.
@@ -24,7 +26,17 @@ RULE_WRITE_MET = ("physics write met an orbit boundary, so the copy it joined is
                   "(from 100 cycles before that boundary to 9 after the next copy)")
 RULE_ABANDONED = ("physics set undecided after an abandoned write (Dubreka-CJT Interface, "
                   "section 2.2), until the register is written again")
+RULE_WRITE_MET_SHORT = ("physics write met an orbit boundary (phase 0 from 100 cycles before "
+                        "that boundary to 9 after the write, the rest of that orbit is compared "
+                        "with either set)")
+RULE_WRITE_NEXT = ("in flight at the copy after a physics write that met an orbit boundary "
+                   "(phase 0 from 100 cycles before to 9 after that copy)")
 RULE_ORBIT_LENGTH = "ORBIT_LENGTH write met an orbit boundary (until the next boundary)"
+
+# Physics scalars that only change the trigger outputs, not the lane alignment or the
+# readout window, so a crossing can be computed with either outcome of a write
+OUTPUT_ONLY = {"EG_SEED_THRESHOLD", "EG_HAD_FRACTION", "EG_ISO_FRACTION", "JET_SEED_THRESHOLD",
+               "PU_THRESHOLD", "HT_THRESHOLD"}
 RULE_PHASE = ("in flight at a confirmed crossing phase change (phase 0 from 100 cycles "
               "before to 9 after the new phase)")
 RULE_RESET = "in flight at a core reset (phase 0 within 100 cycles before the assertion)"
@@ -52,6 +64,8 @@ class Crossing:
     event: int = -1
     event_count: int = 0
     excluded: str = None
+    alt_physics: object = None
+    alt_group: int = -1
 
 
 @dataclass
@@ -81,6 +95,7 @@ class Timeline:
         self.strobe_errors = 0
         self.orbit_errors = 0
         self.error_events = []
+        self.spy = SpyTracker()
 
     # ------------------------------------------------------------------------
     # Core reset epochs
@@ -147,6 +162,8 @@ class Timeline:
         self.uncertain_keys = set()
         self.pending = []
         self.boundaries = []
+        self.alternative = None
+        self.spy.new_epoch()
 
         strobes = sorted(c for c, v in timing.items() if v[0] and epoch.release <= c < epoch.stop)
         early = [c for c in strobes if c < epoch.release + RESET_SETTLE]
@@ -221,6 +238,8 @@ class Timeline:
                                 l1a=l1a, ecr=ecr, physics=physics, align_latency=align,
                                 t0=cycle + align + 8)
             crossing.accept = bool(l1a) and self.state == RUN_RUNNING
+            if self.alternative is not None:
+                crossing.alt_group, crossing.alt_physics = self.alternative
             epoch.crossings.append(crossing)
 
             # Crossing strobes up to the next phase 0
@@ -278,6 +297,7 @@ class Timeline:
 
     def commit(self, cycle):
         changed = self.regs.commit()
+        self.alternative = None
         self.close_pending("commit", cycle)
         if changed:
             self.epoch.exclusions.append((cycle - INFLIGHT_CYCLES, cycle + CROSSING_CYCLES,
@@ -289,6 +309,8 @@ class Timeline:
         keep = []
         for pending_kind, low, reason in self.pending:
             if pending_kind == kind:
+                if low is None:
+                    low = cycle - INFLIGHT_CYCLES
                 self.epoch.exclusions.append((low, cycle + CROSSING_CYCLES, reason))
             else:
                 keep.append((pending_kind, low, reason))
@@ -323,18 +345,37 @@ class Timeline:
                 self.apb_unchecked += 1
                 return
             expected_err = "1" if kind is None else "0"
-            if kind == "spy_window" or None in states:
+            if kind == "spy_window":
+                spy = window_kind(transfer.addr)[0]
+                expected_err = self.spy.window_error(spy, transfer.cycle, regs.playback)
+            if expected_err == "?" or None in states:
                 self.apb_unchecked += 1
                 return
             self.apb_checked += 1
             if transfer.err != expected_err:
                 self.apb_mismatches.append((transfer, f"error {expected_err} expected"))
                 return
+            if transfer.err != "0":
+                return
+            if kind == "spy_window":
+                self.spy.window_access(self.epoch.number, transfer)
+                return
+            if kind == "status" and key == SPY_STATUS_ADDR:
+                text = self.spy.status(transfer, regs.playback)
+                if text is not None:
+                    self.apb_mismatches.append((transfer, text + " expected in SPY_STATUS"))
+                return
             value = regs.read_value(transfer.addr)
             if value is None or (kind, key) in self.uncertain_keys:
                 return
             if value != transfer.data:
                 self.apb_mismatches.append((transfer, f"read data {value:08x} expected"))
+            return
+
+        kind, key = decode(self.build, transfer.addr)
+        if kind in ("spy_control", "spy_window") or (kind == "control_rw"
+                                                      and key == PLAYBACK_ADDR):
+            self.spy_write(transfer, kind, key, states)
             return
 
         outcomes = {}
@@ -375,7 +416,10 @@ class Timeline:
             before = regs.shadow.copy()
             apply()
             if met and not before.same_as(regs.shadow):
-                self.pending.append(("commit", met[0] - INFLIGHT_CYCLES, RULE_WRITE_MET))
+                if kind in ("cal", "trig") or key in OUTPUT_ONLY:
+                    self.write_met(met[0], high, kind, key)
+                else:
+                    self.pending.append(("commit", met[0] - INFLIGHT_CYCLES, RULE_WRITE_MET))
             return
         if apply is not None:
             apply()
@@ -383,8 +427,6 @@ class Timeline:
             self.pending.append(("boundary", low - INFLIGHT_CYCLES, RULE_ORBIT_LENGTH))
         if kind == "control_rw" and key == STROBE_CONFIRM_ADDR and met:
             self.notes.append(f"STROBE_CONFIRM write in cycle {high} met an orbit boundary")
-        if kind == "control_rw" and key == PLAYBACK_ADDR and regs.playback:
-            self.failures.append(f"PLAYBACK enabled in cycle {high}: playback is not modelled")
         if kind == "control" and transfer.addr & ~3 == CONTROL_ADDR:
             bits = transfer.data & strobe_mask(transfer.strb)
             orbit_cycles = CROSSING_CYCLES * self.regs.orbit_length
@@ -403,6 +445,70 @@ class Timeline:
                 self.uncertain_states.append((low, high))
                 if met:
                     self.uncertain_states.append((met[-1], met[-1] + orbit_cycles))
+
+    def write_met(self, boundary, high, kind, key):
+        """A write met the copy at boundary: until the next copy, either set may be active.
+
+        Crossings in flight until the write completed stay excluded. Later ones are
+        compared with whichever of the two sets matches them, the same for all.
+        """
+        regs = self.regs
+        if self.alternative is not None and self.alternative[0] == boundary:
+            alternative = self.alternative[1]
+        else:
+            alternative = regs.active.copy()
+        if kind == "scalar":
+            alternative.scalars[key] = regs.shadow.scalars[key]
+        elif kind == "cal":
+            alternative.cal[key] = regs.shadow.cal[key]
+        else:
+            alternative.trig[key] = regs.shadow.trig[key]
+        self.alternative = (boundary, alternative)
+        self.epoch.exclusions.append((boundary - INFLIGHT_CYCLES, high + CROSSING_CYCLES,
+                                      RULE_WRITE_MET_SHORT))
+        self.pending.append(("commit", None, RULE_WRITE_NEXT))
+
+    # ------------------------------------------------------------------------
+    # Spy control, spy windows and PLAYBACK
+    # ------------------------------------------------------------------------
+    def spy_write(self, transfer, kind, key, states):
+        regs = self.regs
+        if transfer.err == "A" or None in states:
+            self.apb_unchecked += 1
+            return
+        playback = regs.playback
+        bits = transfer.data & strobe_mask(transfer.strb)
+        if kind == "spy_control":
+            expected = self.spy.control_error(bits & 0xF, playback)
+        elif kind == "spy_window":
+            expected = self.spy.window_error(window_kind(transfer.addr)[0], transfer.cycle,
+                                             playback)
+        else:
+            value = regs._merge(regs.control[key], transfer.data, transfer.strb, 1)
+            expected = self.spy.playback_error(value, transfer.cycle)
+        if expected == "?":
+            self.apb_unchecked += 1
+        else:
+            self.apb_checked += 1
+            if transfer.err != expected:
+                self.apb_mismatches.append((transfer, f"error {expected} expected"))
+                return
+        if transfer.err != "0":
+            return
+
+        if kind == "spy_control":
+            configs = {"in": regs.control[IN_SPY_CONFIG_ADDR],
+                       "out": regs.control[OUT_SPY_CONFIG_ADDR]}
+            self.spy.control(self.epoch.number, transfer, bits & 0xF, configs)
+        elif kind == "spy_window":
+            self.spy.window_access(self.epoch.number, transfer)
+        else:
+            regs.control[key] = value
+            self.spy.playback(self.epoch.number, transfer, playback, value)
+            if playback and not value:
+                self.epoch.exclusions.append((transfer.setup - INFLIGHT_CYCLES,
+                                              transfer.cycle + CROSSING_CYCLES,
+                                              RULE_PLAYBACK_STOP))
 
     # ------------------------------------------------------------------------
     # Exclusions
