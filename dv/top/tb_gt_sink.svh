@@ -22,6 +22,9 @@ class tb_gt_sink;
   int         latency_min                                     = 1 << 30;
   int         latency_max                                     = -1;
 
+  // Recent frames, lane 0 words 0 to 8 first
+  out_frame_t recent       [$];
+
   // Results
   longint     frames;
   longint     checked;
@@ -136,7 +139,21 @@ class tb_gt_sink;
 
     data_bcn   = int'(head[49:38]);
     data_orbit = longint'(head[37:6]);
+    keep_recent(data_bcn, data_orbit);
     if (armed) check_sequence(data_bcn, data_orbit);
+  endfunction
+
+  function void keep_recent(int data_bcn, longint data_orbit);
+    out_frame_t frame;
+    frame.cycle      = frame_cycle;
+    frame.data_bcn   = data_bcn;
+    frame.data_orbit = data_orbit;
+    for (int lane = 0; lane < NUM_OUT_LANES; lane++) begin
+      for (int word = 0; word < WORDS_PER_FRAME; word++)
+      frame.words[WORDS_PER_FRAME*lane+word] = words[lane][word];
+    end
+    recent.push_back(frame);
+    if (recent.size() > 1024) void'(recent.pop_front());
   endfunction
 
   // --------------------------------------------------------------------------

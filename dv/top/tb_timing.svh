@@ -25,7 +25,24 @@ class tb_timing;
   bit          accept_request;
   bit          combo_on_marker;
   int          strobe_glitch_phase             = -1;
+  int          strobe_glitch_count             = 1;
   int          orbit_glitch_bcn                = -1;
+  int          phase_delay_request             = 0;
+  int          marker_lead_request             = 0;
+
+  // Source strobe phase and the DUT flywheel it is tracked with
+  int          phase_hold;
+  int          strobe_confirm                  = STROBE_CONFIRM_RESET;
+  bit          phase_acquired;
+  int          dut_phase;
+  longint      phase_candidate;
+  int          phase_count;
+  int          marker_lead;
+  int          marker_count;
+  longint      strobe_errors;
+  longint      orbit_errors;
+  longint      phase_moves;
+  longint      marker_moves;
 
   // Model of the crossing counters and run state
   int          phase;
@@ -77,6 +94,13 @@ class tb_timing;
     seq                = 0;
     marker_seen        = 0;
     marker_request     = 0;
+    phase_hold         = 0;
+    phase_acquired     = 0;
+    dut_phase          = 0;
+    phase_candidate    = -1;
+    phase_count        = 0;
+    marker_lead        = 0;
+    marker_count       = 0;
     accept_request     = 0;
     combo_on_marker    = 0;
     state              = RUN_IDLE;
@@ -112,17 +136,58 @@ class tb_timing;
     boundary       = 0;
     if (!enabled) return;
 
+    // Source strobe, which also starts the link frames
     if (phase == 0) begin
       strobe         = 1;
       crossing_start = 1;
-      new_crossing(next_cycle);
     end else if (phase == strobe_glitch_phase) begin
-      strobe              = 1;
-      strobe_glitch_phase = -1;
+      strobe = 1;
+      strobe_glitch_count--;
+      if (strobe_glitch_count <= 0) begin
+        strobe_glitch_phase = -1;
+        strobe_glitch_count = 1;
+      end
       strobe_glitches++;
       note($sformatf("strobe glitch at phase %0d", phase));
     end
-    phase = (phase == CROSSING_CYCLES - 1) ? 0 : phase + 1;
+
+    // Crossing phase of the DUT as the flywheel rules give it
+    if (!phase_acquired) begin
+      if (strobe) begin
+        phase_acquired = 1;
+        dut_phase      = 0;
+      end
+    end else begin
+      dut_phase = (dut_phase == CROSSING_CYCLES - 1) ? 0 : dut_phase + 1;
+      if (strobe && dut_phase != 0) off_phase_strobe(next_cycle);
+    end
+    if (phase_acquired && dut_phase == 0) new_crossing(next_cycle);
+
+    // A delay holds the source phase at 1, so the next strobe comes late
+    if (phase_hold > 0) begin
+      phase_hold--;
+    end else begin
+      phase = (phase == CROSSING_CYCLES - 1) ? 0 : phase + 1;
+      if (phase == 1 && phase_delay_request > 0) begin
+        phase_hold          = phase_delay_request;
+        phase_delay_request = 0;
+        note($sformatf("strobe phase delayed by %0d cycles", phase_hold));
+      end
+    end
+  endfunction
+
+  function void off_phase_strobe(longint next_cycle);
+    strobe_errors++;
+    if (phase_candidate >= 0 && next_cycle - phase_candidate == CROSSING_CYCLES) phase_count++;
+    else phase_count = 1;
+    phase_candidate = next_cycle;
+    if (phase_count >= strobe_confirm) begin
+      dut_phase       = 0;
+      phase_count     = 0;
+      phase_candidate = -1;
+      phase_moves++;
+      note("crossing phase moves to the delayed strobe");
+    end
   endfunction
 
   function void new_crossing(longint next_cycle);
@@ -133,7 +198,27 @@ class tb_timing;
       seq = (seq + 1) % SEQ_COUNT;
       if (bcn == 0) boundary = 1;
     end
-    if (marker_seen && bcn == 0) orbit = 1;
+    if (marker_lead_request > 0 && marker_lead == 0 && bcn > marker_lead_request &&
+        bcn < orbit_length - marker_lead_request) begin
+      marker_lead         = marker_lead_request;
+      marker_lead_request = 0;
+      marker_count        = 0;
+      note($sformatf("orbit marker moved %0d crossings early", marker_lead));
+    end
+    if (marker_seen && marker_lead == 0 && bcn == 0) orbit = 1;
+    if (marker_seen && marker_lead > 0 && bcn == orbit_length - marker_lead) begin
+      orbit = 1;
+      orbit_errors++;
+      marker_count++;
+      if (marker_count >= strobe_confirm) begin
+        bcn          = 0;
+        boundary     = 1;
+        marker_lead  = 0;
+        marker_count = 0;
+        marker_moves++;
+        note("orbit marker position confirmed");
+      end
+    end
     if (marker_request) begin
       orbit          = 1;
       marker_request = 0;
@@ -147,6 +232,7 @@ class tb_timing;
       orbit            = 1;
       orbit_glitch_bcn = -1;
       orbit_glitches++;
+      orbit_errors++;
       note($sformatf("orbit marker glitch at BCN %0d", bcn));
     end
     if (boundary) begin
