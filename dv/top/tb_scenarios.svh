@@ -642,6 +642,8 @@ task automatic test_accuracy();
   stop_run();
 endtask
 
+`include "tb_scen_ctrl.svh"
+
 // ----------------------------------------------------------------------------
 // Start and end of a run
 // ----------------------------------------------------------------------------
@@ -670,6 +672,8 @@ task automatic finish_test();
   if (phy.collisions != 0)
     fail($sformatf("%0d link words overwritten in the PHY model", phy.collisions));
   if (crc_self_test() != CRC_CHECK) fail("CRC check value of the testbench is wrong");
+  if (apb_if.protocol_errors != 0)
+    fail($sformatf("%0d APB protocol assertion failures", apb_if.protocol_errors));
   note($sformatf(
        "frames %0d, checked %0d, latency %0d (min %0d, max %0d) cycles after T0",
        gt.frames,
@@ -751,8 +755,10 @@ initial begin
     "readout": max_cycles = 60000;
     "accuracy": max_cycles = 120000;
     default: begin
-      fail($sformatf("unknown test %s", test_name));
-      max_cycles = 0;
+      if (!ctrl_test_cycles(test_name, max_cycles)) begin
+        fail($sformatf("unknown test %s", test_name));
+        max_cycles = 0;
+      end
     end
   endcase
   started = 1;
@@ -770,7 +776,7 @@ initial begin
     "timing":         test_timing();
     "resets":         test_resets();
     "accuracy":       test_accuracy();
-    default:          ;
+    default:          run_ctrl_test(test_name);
   endcase
   finish_test();
 end

@@ -8,7 +8,8 @@ TOP_SOURCES    := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) \
                   $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.f)
 
 TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log tb.log sim.log
-TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small
+TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small \
+                  ctrl_states ctrl_flywheel ctrl_resets spy playback
 TOP_TESTS      := $(addprefix top-,$(TOP_TEST_NAMES)) model-selftest
 
 # ----------------------------------------------------------------------------
@@ -19,7 +20,13 @@ TOP_DEFINES_small   := +define+DBK_CORE_ETA=4 +define+DBK_CORE_PHI=8 \
                        +define+DBK_JET_WINDOW=7 +define+DBK_NUM_OBJECTS=8
 
 TOP_CONFIG_small    := small
+TOP_CONFIG_ctrl_states   := small
+TOP_CONFIG_ctrl_flywheel := small
+TOP_CONFIG_ctrl_resets   := small
+TOP_CONFIG_spy           := small
+TOP_CONFIG_playback      := small
 TOP_ARGS_timing     := +pclk_same
+TOP_ARGS_playback   := +pclk_same
 
 .PHONY: top-build $(TOP_TESTS)
 
