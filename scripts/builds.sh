@@ -1,10 +1,23 @@
 #!/usr/bin/env bash
 # ============================================================================
-# builds.sh : shipped build configurations
+# builds.sh : shipped and swept build configurations
 # ============================================================================
 
-# Default build first, then the reduced builds that the tests sweep
+# Default build first, then the reduced builds that lint and elab cover
 BUILDS=(default small w7 mid)
+
+# Parameter sweep, one top-level test each (dv/sweep/README.rst)
+SWEEP_BUILDS=(e4p32w7n8 e16p4w9n8 e4p32w9n12 e16p4w7n12 e4p32w7n16 e16p4w9n16)
+
+sweep_defines() {
+  local name=$1
+  if [[ ! $name =~ ^e([0-9]+)p([0-9]+)w([0-9]+)n([0-9]+)$ ]]; then
+    echo "unknown build ${name}" >&2
+    return 1
+  fi
+  echo "+define+DBK_CORE_ETA=${BASH_REMATCH[1]} +define+DBK_CORE_PHI=${BASH_REMATCH[2]}" \
+    "+define+DBK_JET_WINDOW=${BASH_REMATCH[3]} +define+DBK_NUM_OBJECTS=${BASH_REMATCH[4]}"
+}
 
 build_defines() {
   case "$1" in
@@ -12,6 +25,6 @@ build_defines() {
     small)   echo "+define+DBK_CORE_ETA=4 +define+DBK_CORE_PHI=8 +define+DBK_JET_WINDOW=7 +define+DBK_NUM_OBJECTS=8" ;;
     w7)      echo "+define+DBK_JET_WINDOW=7" ;;
     mid)     echo "+define+DBK_CORE_ETA=8 +define+DBK_CORE_PHI=16 +define+DBK_NUM_OBJECTS=12" ;;
-    *)       echo "unknown build $1" >&2; return 1 ;;
+    *)       sweep_defines "$1" ;;
   esac
 }

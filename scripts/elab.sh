@@ -9,7 +9,8 @@ source scripts/builds.sh
 export TMPDIR=/tmp
 
 build=${1:-default}
-defines=$(build_defines "$build" | sed 's/+define+/-D /g')
+defines=$(build_defines "$build") || exit 1
+defines=${defines//+define+/-D }
 mkdir -p build/elab
 log=build/elab/${build}.log
 

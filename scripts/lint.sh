@@ -7,9 +7,16 @@ cd "$(dirname "$0")/.."
 
 source scripts/builds.sh
 
+# Builds named on the command line, or every shipped build
+if [ $# -gt 0 ]; then
+  selected=("$@")
+else
+  selected=("${BUILDS[@]}")
+fi
+
 status=0
-for build in "${BUILDS[@]}"; do
-  defines=$(build_defines "$build")
+for build in "${selected[@]}"; do
+  defines=$(build_defines "$build") || exit 1
   echo "lint ${build}: verilator -Wall"
   # shellcheck disable=SC2086
   if ! verilator --lint-only -Wall rtl/lint/waivers.vlt $defines -f rtl/dbk_top.f \
