@@ -190,6 +190,15 @@ module tb_ctrl;
     if (xing_start) dut_starts <= dut_starts + 1;
   end
 
+  // Crossing starts in consecutive cycles
+  int   adjacent_starts = 0;
+  logic start_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (xing_start && start_q) adjacent_starts <= adjacent_starts + 1;
+    start_q <= xing_start;
+  end
+
   always @(negedge clk) begin
     bc_strobe <= 1'b0;
     orbit     <= 1'b0;
@@ -925,6 +934,29 @@ module tb_ctrl;
     check(data[3:2] == 2'b11, "phase and orbit not reported as acquired");
   endtask
 
+  // With STROBE_CONFIRM at 1 a strobe one cycle after a crossing start moves
+  // the phase at once, so two crossings start in consecutive cycles
+  task automatic test_adjacent_starts();
+    int confirm_before;
+    int adjacent_before;
+    $display("-- phase moved by one cycle, crossings start in consecutive cycles");
+    confirm_before = m_confirm;
+    apb_write(STROBE_CONFIRM_ADDR, 32'd1, 1'b0);
+    m_confirm = 1;
+    crossings(3);
+    adjacent_before = adjacent_starts;
+    do begin
+      @(negedge clk);
+      #1;
+    end while (src_count != 0);
+    src_skip = CROSSING_CYCLES - 1;
+    crossings(10);
+    check(adjacent_starts - adjacent_before == 1, "no crossing started in the cycle after another");
+    apb_write(STROBE_CONFIRM_ADDR, 32'(confirm_before), 1'b0);
+    m_confirm = confirm_before;
+    crossings(3);
+  endtask
+
   // The write falls where no wrap is decided, so its exact crossing is free
   task automatic test_length_change();
     $display("-- ORBIT_LENGTH written while crossings run");
@@ -1116,6 +1148,7 @@ module tb_ctrl;
     test_registers();
     test_run_and_physics();
     test_glitches();
+    test_adjacent_starts();
     test_offset_wraps();
     test_length_change();
     test_apb_reset(1'b0);
