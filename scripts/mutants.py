@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 # ============================================================================
-# mutants.py : draw and run one-line RTL faults
+# mutants.py : draw, run, prove and relocate one-line RTL faults
 # ============================================================================
 """Deliberate test bugs: each row of the mutant table is one planted fault.
 
-draw  adds rows to the table (lines drawn with shuf, fault from a fixed list)
-run   applies each row whose unit has joined to a copy and runs its test
+draw      adds rows to the table (lines drawn with shuf, fault from a fixed list)
+run       applies each row whose unit has joined to a copy and runs its check
+prove     runs the equivalence proof of one proved row
+relocate  moves rows whose text has moved and drops rows whose line is gone
 """
 
 import argparse
@@ -21,11 +23,13 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 JOINED = ROOT / "dv" / "mutants" / "joined.txt"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+PROOF_DIR = ROOT / "dv" / "mutants" / "proofs"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "note"]
 KNOWN = ROOT / "dv" / "known_issues.txt"
 TOTAL = 30
 MAX_WAIVERS = 2
 SEED_TEXT = "dubreka-cjt mutant draw"
+COPY_ITEMS = ("rtl", "dv", "scripts", "Makefile")
 
 # ----------------------------------------------------------------------------
 # Units, their RTL folders and the test that must catch their faults
@@ -43,6 +47,50 @@ UNITS = {
     "readout": ("rtl/readout", "unit-readout"),
     "ctrl": ("rtl/ctrl", "unit-ctrl"),
     "spy": ("rtl/spy", "unit-spy"),
+}
+
+# ----------------------------------------------------------------------------
+# Equivalence proofs (test column "prove-<id>")
+# ----------------------------------------------------------------------------
+# Each proof reads the original and the mutated module, cuts RAMs (and the
+# modules named in cut) into shared miter ports, and makes every register an
+# output. The miter asserts that all outputs agree from reset on, and
+# k-induction proves it for every input sequence. An output or register named
+# in mask is compared through its expression (RAW is its value), which gates
+# it with the condition under which it is used. A mask may use a register that
+# shim adds around the module.
+SMALL = ["DBK_CORE_ETA=4", "DBK_CORE_PHI=8", "DBK_JET_WINDOW=7", "DBK_NUM_OBJECTS=8"]
+READ_EN_Q = ["reg read_en_q;",
+             "always @(posedge clk_i or negedge rst_ni)",
+             "  if (!rst_ni) read_en_q <= 1'b0; else read_en_q <= read_en_i;"]
+PROOFS = {
+    "6": {"top": "dbk_tower_cal", "files": ["rtl/tower_cal/tower_cal.f"], "defines": SMALL,
+          "cut": ["dbk_tower_cal_regs"], "wrapper": "strict.sv",
+          "mask": {"stage_last_q": "RAW & stage_valid_q"}},
+    "18": {"top": "dbk_lane_rx", "files": ["rtl/link_rx/link_rx.f"], "defines": [],
+           "shim": READ_EN_Q, "wrapper": "strict.sv",
+           "mask": {"rdata_o": "read_en_q ? RAW : 0", "side_sel_q": "read_en_q ? RAW : 0"}},
+    "21": {"top": "dbk_readout_ser", "files": ["rtl/readout/readout.f"], "defines": [],
+           "wrapper": "strict.sv",
+           "mask": {"rd_addr_o": "rd_req_o ? RAW : 0", "rec_index_q": "active_q ? RAW : 0"}},
+    "24": {"top": "dbk_spy", "files": ["rtl/spy/spy.f"], "defines": SMALL,
+           "wrapper": "strict.sv", "mask": {"pb_base_q": "pb_running_q ? RAW : 0"}},
+    "25": {"top": "dbk_spy", "files": ["rtl/spy/spy.f"], "defines": SMALL,
+           "wrapper": "spy_playback.sv", "depth": 4,
+           "mask": {"pb_bcn_high_q": "(pb_active_q && pb_word_q == 4) ? RAW : 0"}},
+    "23": {"top": "dbk_link_rx_regs", "files": ["rtl/link_rx/link_rx.f"], "defines": [],
+           "wrapper": "strict.sv"},
+    "27": {"top": "dbk_spy", "files": ["rtl/spy/spy.f"], "defines": SMALL,
+           "wrapper": "strict.sv"},
+}
+PROOF_DEPTH = 3
+
+# ----------------------------------------------------------------------------
+# Property checks from the specification (test column "check-<name>")
+# ----------------------------------------------------------------------------
+# A check is an sby task run on the mutated copy. It must pass on the design.
+CHECKS = {
+    "lane_enable1": "dv/mutants/checks/lane_enable1.sby",
 }
 
 # ----------------------------------------------------------------------------
@@ -70,16 +118,45 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|state|valid|ready|enable|count|lock|busy|full|empty|"
     r"first|last|commit|pending|toggle|ptr|slot")
-# Reset conditions, functions, tasks and checker text are not drawn; the
-# assignments inside a reset branch still are
+# Reset conditions, the bodies of reset branches, functions, tasks and
+# checker text are not drawn
 NOT_LOGIC = re.compile(
     r"DBK_ASSERT|DBK_COVER|\$stable|\$past|\$rose|\$fell|\|->|\|=>|"
     r"\bfunction\b|\btask\b|!rst_n|rst_ni\)|\bgenvar\b")
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_ni?\s*\)")
 # A drawn line assigns, selects or decides something
 LOGIC_LINE = re.compile(r"(<=|[^=!<>]=[^=])|\bif\s*\(|\bassign\b|\?")
 SKIP_LINE = re.compile(
     r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|"
     r"output|logic|end\b|begin\b|else\s*begin\s*$|\)|\(|assert|cover|\w+\s*:\s*assert)")
+BLOCK = re.compile(r"\b(begin|end)\b")
+
+
+def reset_branch_lines(text):
+    """Line numbers inside the body of an if (!rst_ni) branch."""
+    inside = set()
+    depth = None
+    for number, line in enumerate(text, start=1):
+        code = line.split("//")[0]
+        if depth is None:
+            match = RESET_BRANCH.search(code)
+            if not match:
+                continue
+            rest = code[match.end():]
+            if not BLOCK.search(rest):
+                # Single statement on the next line
+                inside.add(number + 1)
+                continue
+            depth = 0
+            code = rest
+        else:
+            inside.add(number)
+        for token in BLOCK.findall(code):
+            depth += 1 if token == "begin" else -1
+            if depth == 0:
+                depth = None
+                break
+    return inside
 
 
 def candidate_lines(unit):
@@ -89,6 +166,7 @@ def candidate_lines(unit):
         text = path.read_text().splitlines()
         if any("generated" in line.lower() for line in text[:4]):
             continue
+        in_reset = reset_branch_lines(text)
         inside_assert = False
         for number, line in enumerate(text, start=1):
             if "ifndef SYNTHESIS" in line:
@@ -96,6 +174,8 @@ def candidate_lines(unit):
             if inside_assert:
                 if "endif" in line:
                     inside_assert = False
+                continue
+            if number in in_reset:
                 continue
             if SKIP_LINE.match(line) or NOT_LOGIC.search(line):
                 continue
@@ -136,6 +216,9 @@ def read_table():
     with TABLE.open() as handle:
         rows = [row for row in csv.DictReader(
             (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    for row in rows:
+        for field in FIELDS:
+            row[field] = row.get(field) or ""
     return rows
 
 
@@ -148,6 +231,45 @@ def write_table(rows):
         writer.writeheader()
         for row in rows:
             writer.writerow(row)
+
+
+# ----------------------------------------------------------------------------
+# Relocation: a row follows its old text when other edits move it
+# ----------------------------------------------------------------------------
+def locate(row, root=ROOT):
+    """Return (index, message). index is None when the line is gone."""
+    path = root / row["file"]
+    if not path.exists():
+        return None, "file gone"
+    lines = path.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index, ""
+    found = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+    if not found:
+        return None, "line gone"
+    if len(found) == 1:
+        return found[0], f"moved from line {row['line']} to {found[0] + 1}"
+    nearest = min(found, key=lambda number: (abs(number - index), number))
+    return nearest, (f"text stands {len(found)} times, nearest to line {row['line']} "
+                     f"taken (line {nearest + 1})")
+
+
+def relocate(args):
+    rows = read_table()
+    kept = []
+    for row in rows:
+        index, message = locate(row)
+        if index is None:
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {message}, row leaves the table")
+            continue
+        if message:
+            print(f"mutant {row['id']:>3} {row['file']}: {message}")
+            row["line"] = str(index + 1)
+        kept.append(row)
+    write_table(kept)
+    print(f"table has {len(kept)} rows")
+    return 0
 
 
 # ----------------------------------------------------------------------------
@@ -173,45 +295,230 @@ def draw(args):
         rows.append({
             "id": str(next_id), "unit": unit, "kind": kind, "file": path,
             "line": str(number), "old": line.strip(), "new": new.strip(),
-            "test": UNITS[unit][1], "waiver": ""})
+            "test": UNITS[unit][1], "waiver": "", "note": ""})
         next_id += 1
     write_table(rows)
     print(f"table has {len(rows)} rows")
 
 
 # ----------------------------------------------------------------------------
-# run
+# Mutated copies
 # ----------------------------------------------------------------------------
-def run_one(row):
-    work = ROOT / "build" / "mutants" / f"m{row['id']}"
+def make_copy(row, name):
+    """Copy the project and plant the fault. Returns (work, message)."""
+    work = ROOT / "build" / "mutants" / name
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ("rtl", "dv", "scripts", "Makefile"):
+    for item in COPY_ITEMS:
         source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, work / item)
         else:
             shutil.copy2(source, work / item)
+    index, message = locate(row, work)
+    if index is None:
+        return None, message
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return work, message
+
+
+# ----------------------------------------------------------------------------
+# Equivalence proof of one row
+# ----------------------------------------------------------------------------
+RAM_WRAPPERS = ("rtl/common/dbk_ram_sp.sv", "rtl/common/dbk_ram_1r1w.sv")
+
+
+def expand_list(root, name, files, includes):
+    for entry in (root / name).read_text().split():
+        if entry.startswith("+incdir+"):
+            includes.append(str(root / entry.removeprefix("+incdir+")))
+        elif entry == "-f":
+            continue
+        elif entry.endswith(".f"):
+            expand_list(root, entry, files, includes)
+        elif entry.endswith(".sv"):
+            files.append(entry)
+
+
+def netlist_script(root, proof, name, output):
+    files, includes = [], []
+    for listing in ["rtl/common/common.f"] + proof["files"]:
+        expand_list(root, listing, files, includes)
+    sources = [str(root / path) for path in files if path not in RAM_WRAPPERS]
+    sources.append(str(PROOF_DIR / "ram_cut.sv"))
+    cut = ["mutant_ram_port"] + proof.get("cut", [])
+    top = proof["top"]
+    defines = " ".join(f"-D {define}" for define in ["SYNTHESIS"] + proof["defines"])
+    lines = [
+        f"read_slang {defines} --best-effort-hierarchy "
+        + " ".join(f"-I {path}" for path in includes) + " "
+        + " ".join(sources) + f" --top {top}",
+        f"hierarchy -top {top}",
+    ]
+    lines += [f"blackbox {module}*" for module in cut]
+    # Out-of-range selects read as zero in both copies, so that an unreachable
+    # index cannot make the copies differ in an induction step
+    lines += ["proc", "flatten", "memory -nomap", "memory_map", "techmap t:$shiftx",
+              "setundef -zero"]
+    lines += [f"expose -evert {top}/t:{module}*" for module in cut]
+    lines += [f"delete ={module}*" for module in cut]
+    lines.append(f"select -set registers {top}/t:$*ff* %co1:+[Q] {top}/w:* %i")
+    lines += ["expose @registers", f"rename {top} {name}_core", f"write_rtlil {output}"]
+    return "\n".join(lines) + "\n"
+
+
+def module_ports(netlist):
+    ports = []
+    for line in netlist.read_text().splitlines():
+        match = re.match(r"\s*wire (?:width (\d+) )?(input|output) (\d+) \\(\S+)$", line)
+        if match:
+            ports.append((int(match.group(3)), match.group(4), match.group(2),
+                          int(match.group(1) or 1)))
+    return [port[1:] for port in sorted(ports)]
+
+
+def shim_text(name, ports, mask, extra):
+    """Module name around name_core with the masked outputs gated."""
+    def ident(port):
+        return f"\\{port} " if not re.fullmatch(r"[A-Za-z_]\w*", port) else port
+    lines = [f"module {name} ("]
+    lines.append(",\n".join(f"    {direction} [{width - 1}:0] {ident(port)}"
+                              for port, direction, width in ports))
+    lines.append(");")
+    lines += [f"  {line}" for line in extra]
+    for port, _, width in ports:
+        if port in mask:
+            lines.append(f"  wire [{width - 1}:0] raw_{port};")
+            lines.append(f"  assign {ident(port)} = " + mask[port].replace("RAW", f"raw_{port}") + ";")
+    connections = [f"    .{ident(port)}({'raw_' + port if port in mask else ident(port)})"
+                   for port, _, _ in ports]
+    lines.append(f"  {name}_core u_core (\n" + ",\n".join(connections) + "\n  );")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def prove_row(row, work=None):
+    """Returns (verdict, log path)."""
+    proof = PROOFS.get(row["id"])
+    if proof is None:
+        return "no proof configured", None
+    if work is None:
+        work, message = make_copy(row, f"proof{row['id']}")
+        if work is None:
+            return message, None
+    folder = ROOT / "build" / "mutants" / f"proof{row['id']}" / "sby"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    env = dict(os.environ, TMPDIR="/tmp")
+    sources = []
+    for name, root in (("gold", ROOT), ("gate", work)):
+        script = folder / f"{name}.ys"
+        netlist = folder / f"{name}_core.il"
+        script.write_text(netlist_script(root, proof, name, netlist))
+        result = subprocess.run(["yosys", "-q", "-l", str(folder / f"{name}.log"), "-s", str(script)],
+                                capture_output=True, text=True, env=env, timeout=1800)
+        if result.returncode != 0:
+            return f"proof netlist error ({name})", folder / f"{name}.log"
+        ports = module_ports(netlist)
+        shim = shim_text(name, ports, proof.get("mask", {}), proof.get("shim", []))
+        (folder / f"{name}_shim.v").write_text(shim)
+        sources += [netlist, folder / f"{name}_shim.v"]
+
+    # Port widths for the wrapper
+    widths = [f"localparam int W_{port} = {width};" for port, _, width in ports
+              if re.fullmatch(r"[A-Za-z_]\w*", port)]
+    (folder / "ports.svh").write_text("\n".join(widths) + "\n")
+    wrapper = PROOF_DIR / proof["wrapper"]
+    (folder / "mutant.sby").write_text(
+        f"[options]\nmode prove\ndepth {proof.get('depth', PROOF_DEPTH)}\n\n"
+        "[engines]\nsmtbmc bitwuzla\n\n"
+        "[script]\n"
+        "read_rtlil gold_core.il\nread_verilog gold_shim.v\n"
+        "read_rtlil gate_core.il\nread_verilog gate_shim.v\nproc\n"
+        "miter -equiv -flatten -make_outputs gold gate miter\n"
+        f"read -formal {wrapper.name}\n"
+        "hierarchy -top miter_top\nproc\nflatten\nsetundef -undriven -anyseq\n"
+        "prep -top miter_top\nsetundef -zero -init\n\n"
+        "[files]\n" + "\n".join(str(path) for path in sources + [folder / "ports.svh", wrapper])
+        + "\n")
+    result = subprocess.run(["sby", "-f", "mutant.sby"], cwd=folder, capture_output=True,
+                            text=True, env=env, timeout=3600)
+    log = folder / "mutant" / "logfile.txt"
+    status_file = folder / "mutant" / "status"
+    status = status_file.read_text().split() if status_file.exists() else []
+    if result.returncode == 0 and status[:1] == ["PASS"]:
+        return "proved equivalent", log
+    if status[:1] == ["FAIL"]:
+        return "proof failed", log
+    return "proof undecided", log
+
+
+def prove(args):
+    rows = {row["id"]: row for row in read_table()}
+    status = 0
+    for number in args.ids:
+        if number not in rows:
+            print(f"mutant {number}: no such row")
+            status = 1
+            continue
+        verdict, log = prove_row(rows[number])
+        print(f"mutant {number:>3} {verdict} ({log})")
+        if verdict != "proved equivalent":
+            status = 1
+    return status
+
+
+# ----------------------------------------------------------------------------
+# Property checks
+# ----------------------------------------------------------------------------
+def run_check(name, root):
+    sby = root / CHECKS[name]
+    folder = root / "build" / "mutants" / "checks"
+    folder.mkdir(parents=True, exist_ok=True)
+    result = subprocess.run(["sby", "-f", "-d", str(folder / name), str(sby)], cwd=root,
+                            capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"), timeout=3600)
+    status_file = folder / name / "status"
+    status = status_file.read_text().split() if status_file.exists() else []
+    if result.returncode == 0 and status[:1] == ["PASS"]:
+        return "pass"
+    if status[:1] == ["FAIL"]:
+        return "fail"
+    return "error"
+
+
+# ----------------------------------------------------------------------------
+# run
+# ----------------------------------------------------------------------------
+def run_one(row):
+    test = row["test"]
+    work, message = make_copy(row, f"m{row['id']}")
+    if work is None:
+        return row, message, ""
+    if test.startswith("prove-"):
+        verdict, _ = prove_row(row, work)
+        return row, verdict, message
+    if test.startswith("check-"):
+        verdict = run_check(test.removeprefix("check-"), work)
+        outcome = {"pass": "survived", "fail": "killed"}.get(verdict, "check error")
+        return row, outcome, message
     env = dict(os.environ, JOBS="1")
-    name = row["test"].removeprefix("unit-")
+    name = test.removeprefix("unit-")
     build = subprocess.run(
         ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb", "JOBS=1"],
         capture_output=True, text=True, env=env, timeout=1800)
     if build.returncode != 0:
-        return row, "build error"
+        return row, "build error", message
     result = subprocess.run(
-        ["make", "--no-print-directory", "-C", str(work), row["test"], "JOBS=1"],
+        ["make", "--no-print-directory", "-C", str(work), test, "JOBS=1"],
         capture_output=True, text=True, env=env, timeout=1800)
-    return row, "killed" if result.returncode != 0 else "survived"
+    return row, "killed" if result.returncode != 0 else "survived", message
 
 
 def known_survivors():
@@ -235,26 +542,41 @@ def run(args):
         joined = {line.split()[0] for line in JOINED.read_text().splitlines()
                   if line.strip() and not line.startswith("#")}
     active = [row for row in rows if row["unit"] in joined]
+    if args.ids:
+        active = [row for row in active if row["id"] in args.ids]
     print(f"{len(active)} of {len(rows)} mutants belong to joined units")
     waivers = [row for row in rows if row["waiver"]]
     if len(waivers) > MAX_WAIVERS:
         print(f"{len(waivers)} waived mutants, at most {MAX_WAIVERS} allowed")
         return 1
-    passed = failed = listed = 0
+
+    # A property check must hold on the design before it can kill a mutant
+    failed = 0
+    for name in sorted({row["test"].removeprefix("check-") for row in active
+                        if row["test"].startswith("check-")}):
+        verdict = run_check(name, ROOT)
+        print(f"check {name} on the design: {verdict}")
+        if verdict != "pass":
+            failed += 1
+
+    passed = listed = 0
+    counts = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(run_one, active):
-            note = ""
-            if verdict == "killed":
+        for row, verdict, moved in pool.map(run_one, active):
+            counts[verdict] = counts.get(verdict, 0) + 1
+            note = f" ({moved})" if moved else ""
+            if verdict in ("killed", "proved equivalent"):
                 passed += 1
             elif verdict == "survived" and row["waiver"]:
                 passed += 1
-                note = f" (waived: {row['waiver']})"
-            elif verdict == "survived" and row["id"] in known:
+                note += f" (waived: {row['waiver']})"
+            elif verdict != "line gone" and row["id"] in known:
                 listed += 1
-                note = f" (known issue: {known[row['id']]})"
+                note += f" (known issue: {known[row['id']]})"
             else:
                 failed += 1
-            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['test']:<16} {verdict}{note}")
+            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['test']:<18} {verdict}{note}")
+    print("totals: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
     print(f"known surviving mutants: {listed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
@@ -267,9 +589,15 @@ def main():
     draw_parser.add_argument("--count", type=int, default=TOTAL)
     draw_parser.add_argument("units", nargs="*")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
+    run_parser.add_argument("--jobs", type=int,
+                            default=int(os.environ.get("JOBS") or os.cpu_count() or 2))
+    run_parser.add_argument("ids", nargs="*")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("ids", nargs="+")
+    sub.add_parser("relocate")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    commands = {"draw": draw, "run": run, "prove": prove, "relocate": relocate}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":
