@@ -1,0 +1,39 @@
+# ============================================================================
+# flatten.tcl : netlist to flat simulation model
+# ============================================================================
+
+yosys -import
+
+set netlist  $::env(GATE_NETLIST)
+set out_file $::env(GATE_FLAT)
+set lib_dir  $::env(GATE_LIBS)
+set work_dir [file dirname $out_file]
+
+set cell_libs {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+}
+
+# ----------------------------------------------------------------------------
+# Cell functions from Liberty, macros from their models
+# ----------------------------------------------------------------------------
+foreach lib $cell_libs {
+  set plain $work_dir/[file rootname $lib]
+  exec gzip -dc $lib_dir/$lib > $plain
+  read_liberty -ignore_miss_func $plain
+}
+read_liberty -ignore_miss_func $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+foreach model [glob dv/gate/fake*.v] {
+  read_verilog $model
+}
+
+# ----------------------------------------------------------------------------
+# Netlist
+# ----------------------------------------------------------------------------
+read_verilog $netlist
+hierarchy -check -top dbk_top
+flatten
+opt_clean -purge
+write_verilog -noattr $out_file

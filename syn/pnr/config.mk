@@ -1,0 +1,80 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration of one block
+# ============================================================================
+
+DBK_REPO  ?= $(abspath $(dir $(DESIGN_CONFIG))../..)
+DBK_BLOCK ?= dbk_readout
+DBK_BUILD ?= small
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+DBK_LISTS   := $(shell sed -n 's/^-f //p' $(DBK_REPO)/rtl/dbk_top.f)
+DBK_SOURCES := $(shell cd $(DBK_REPO) && grep -hv '^[-+]' $(DBK_LISTS))
+DBK_DEFINES := $(shell bash -c '. $(DBK_REPO)/scripts/builds.sh && build_defines $(DBK_BUILD)' \
+                 | sed 's/+define+/-D/g')
+
+# Both sorters are one module, so a block name can select a module and
+# its parameters. The jet sorter takes JET_BATCH candidates per batch, which
+# is 2 in the small build and 8 in the default build.
+DBK_TOP_dbk_sorter_eg     = dbk_sorter
+DBK_TOP_dbk_sorter_jet    = dbk_sorter
+DBK_JET_BATCH_small       = 2
+DBK_JET_BATCH_default     = 8
+DBK_PARAMS_dbk_sorter_jet = BATCH $(DBK_JET_BATCH_$(DBK_BUILD))
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = $(or $(DBK_TOP_$(DBK_BLOCK)),$(DBK_BLOCK))
+export VERILOG_TOP_PARAMS   = $(DBK_PARAMS_$(DBK_BLOCK))
+export DESIGN_NICKNAME      = $(DBK_BLOCK)_$(DBK_BUILD)
+export VERILOG_FILES        = $(addprefix $(DBK_REPO)/,$(DBK_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(DBK_REPO)/rtl/common
+export VERILOG_DEFINES      = -DDBK_ASAP7_MACROS $(DBK_DEFINES)
+export SDC_FILE             = $(DBK_REPO)/syn/constraints.sdc
+
+# The flow reads the clock period out of the SDC with a pattern that a
+# period held in a variable does not match, so it is given here.
+export ABC_CLOCK_PERIOD_IN_PS = 2778
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+DBK_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64
+
+export ADDITIONAL_LEFS  = $(foreach m,$(DBK_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(DBK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+# Reset trees are not buffered until placement, so recovery and removal
+# checks are left out of the floorplan repair.
+export PRE_FLOORPLAN_TCL = $(DBK_REPO)/syn/pnr/floorplan_pre.tcl
+export POST_FINAL_REPORT_TCL = $(DBK_REPO)/syn/pnr/block_report.tcl
+
+DBK_UTIL_default    = 45
+DBK_UTIL_dbk_readout = 30
+DBK_UTIL_dbk_spy     = 30
+DBK_UTIL_dbk_lane_rx = 35
+
+export CORE_UTILIZATION = $(or $(DBK_UTIL_$(DBK_BLOCK)),$(DBK_UTIL_default))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
