@@ -5,6 +5,7 @@
 yosys -import
 
 set netlist  $::env(GATE_NETLIST)
+set top      $::env(GATE_TOP)
 set out_file $::env(GATE_FLAT)
 set lib_dir  $::env(GATE_LIBS)
 set work_dir [file dirname $out_file]
@@ -33,7 +34,7 @@ foreach model [glob dv/gate/fake*.v] {
 # Netlist
 # ----------------------------------------------------------------------------
 read_verilog $netlist
-hierarchy -check -top dbk_top
+hierarchy -check -top $top
 flatten
 opt_clean -purge
 write_verilog -noattr $out_file

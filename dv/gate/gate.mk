@@ -11,7 +11,7 @@ GATE_LIBS    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_MACROS  := $(wildcard dv/gate/fake*.v)
 GATE_DEFINES := $(shell source scripts/builds.sh && build_defines small | sed 's/+define+/-D/g')
 
-.PHONY: gate gate-reset gate-top
+.PHONY: gate gate-reset gate-top gate-ctrl
 
 gate: gate-reset gate-top
 
@@ -40,7 +40,7 @@ GATE_FLAT := $(GATE_DIR)/top/netlist_flat.v
 
 $(GATE_FLAT): $(GATE_NETLIST) dv/gate/flatten.tcl $(GATE_MACROS)
 	@mkdir -p $(@D)
-	GATE_NETLIST=$(GATE_NETLIST) GATE_FLAT=$@ GATE_LIBS=$(GATE_LIBS) \
+	GATE_NETLIST=$(GATE_NETLIST) GATE_TOP=dbk_top GATE_FLAT=$@ GATE_LIBS=$(GATE_LIBS) \
 	  $(YOSYS) -q -l $(@D)/flatten.log -c dv/gate/flatten.tcl > /dev/null \
 	  || { tail -20 $(@D)/flatten.log; exit 1; }
 
@@ -58,3 +58,25 @@ gate-top: $(GATE_DIR)/top/Vtb_top
 	  tail -5 $(GATE_DIR)/top/run/sim.log; \
 	  grep -q "^TEST PASSED" $(GATE_DIR)/top/run/sim.log && [ $$rc -eq 0 ]
 	$(PYTHON) $(TOP_CHECKER) $(GATE_DIR)/top/run
+
+# ----------------------------------------------------------------------------
+# Unit test of the routed control unit, the same route on a smaller netlist
+# ----------------------------------------------------------------------------
+GATE_CTRL_NETLIST ?= $(PNR_DIR)/dbk_ctrl/results/asap7/dbk_ctrl_$(PNR_BUILD)/base/6_final.v
+GATE_CTRL_FLAT    := $(GATE_DIR)/ctrl/netlist_flat.v
+
+$(GATE_CTRL_FLAT): $(GATE_CTRL_NETLIST) dv/gate/flatten.tcl
+	@mkdir -p $(@D)
+	GATE_NETLIST=$(GATE_CTRL_NETLIST) GATE_TOP=dbk_ctrl GATE_FLAT=$@ GATE_LIBS=$(GATE_LIBS) \
+	  $(YOSYS) -q -l $(@D)/flatten.log -c dv/gate/flatten.tcl > /dev/null \
+	  || { tail -20 $(@D)/flatten.log; exit 1; }
+
+$(GATE_DIR)/ctrl/Vtb: $(GATE_CTRL_FLAT) dv/unit/ctrl/tb_ctrl.sv
+	$(VERILATOR) $(SIM_FLAGS) $(TOP_DEFINES_$(PNR_BUILD)) +incdir+rtl/common \
+	  rtl/common/dbk_pkg.sv rtl/common/dbk_reg_pkg.sv $(GATE_CTRL_FLAT) dv/unit/ctrl/tb_ctrl.sv \
+	  --top-module tb_ctrl -Mdir $(@D)/obj -o ../Vtb \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+gate-ctrl: $(GATE_DIR)/ctrl/Vtb
+	cd $(GATE_DIR)/ctrl && ./Vtb $(RUN_FLAGS) > sim.log 2>&1; rc=$$?; \
+	  tail -5 sim.log; grep -q "^TEST PASSED" sim.log && [ $$rc -eq 0 ]

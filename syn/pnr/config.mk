@@ -69,10 +69,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 export PRE_FLOORPLAN_TCL = $(DBK_REPO)/syn/pnr/floorplan_pre.tcl
 export POST_FINAL_REPORT_TCL = $(DBK_REPO)/syn/pnr/block_report.tcl
 
-DBK_UTIL_default    = 45
-DBK_UTIL_dbk_readout = 30
-DBK_UTIL_dbk_spy     = 30
-DBK_UTIL_dbk_lane_rx = 35
+DBK_UTIL_default     = 45
+DBK_UTIL_dbk_readout = 40
+DBK_UTIL_dbk_spy     = 40
+DBK_UTIL_dbk_lane_rx = 40
 
 export CORE_UTILIZATION = $(or $(DBK_UTIL_$(DBK_BLOCK)),$(DBK_UTIL_default))
 export CORE_ASPECT_RATIO = 1
