@@ -74,6 +74,11 @@ DBK_UTIL_dbk_readout = 40
 DBK_UTIL_dbk_spy     = 40
 DBK_UTIL_dbk_lane_rx = 40
 
+# Blocks whose ports outnumber the pin slots of a die sized by their cells
+# get a lower utilization, so the die perimeter holds every pin.
+DBK_UTIL_dbk_tower_stream    = 6
+DBK_UTIL_dbk_tower_cal_layer = 20
+
 export CORE_UTILIZATION = $(or $(DBK_UTIL_$(DBK_BLOCK)),$(DBK_UTIL_default))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
