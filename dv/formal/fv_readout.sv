@@ -1,0 +1,340 @@
+// ============================================================================
+// fv_readout.sv : proof harness of the derandomizer and descriptor queue
+// ============================================================================
+
+module fv_readout
+  import dbk_pkg::*;
+  import dbk_reg_pkg::*;
+  import dbk_readout_pkg::*;
+(
+    input logic clk_i,
+
+    // Free stimulus
+    input logic                     accept_i,
+    input logic    [     SEQ_W-1:0] acc_seq_i,
+    input logic    [   EVENT_W-1:0] acc_event_i,
+    input logic                     record_i,
+    input record_t                  rec_i,
+    input logic    [     SEQ_W-1:0] rec_seq_i,
+    input logic                     cfg_commit_i,
+    input logic                     cnt_clear_i,
+    input logic                     reg_start_i,
+    input logic                     reg_write_i,
+    input logic                     reg_high_i,
+    input logic    [           5:0] reg_offset_i,
+    input logic    [REG_DATA_W-1:0] reg_wdata_i,
+    input logic    [           3:0] reg_strb_i,
+    input logic                     ro_tready_i
+);
+
+  localparam int ORD_W = 5;
+  localparam int IDLE_LIMIT = 12;
+  localparam int BUSY_LEVEL = DERAND_SLOTS - BUSY_FREE_SLOTS;
+
+  // ==========================================================================
+  // Reset and crossing phase
+  // ==========================================================================
+  logic             init_q = 1'b1;
+  logic             rst_n;
+  logic [      3:0] phase_q;
+  logic [      3:0] rec_phase_q;
+  logic [ORD_W-1:0] pick_q;
+
+  always_ff @(posedge clk_i) begin
+    init_q      <= 1'b0;
+    rec_phase_q <= rec_phase_q;
+    pick_q      <= pick_q;
+  end
+
+  assign rst_n = !init_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= (phase_q == 4'd8) ? '0 : phase_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (rec_phase_q <= 4'd8);
+  end
+
+  // ==========================================================================
+  // Stimulus: one accept and one record write per crossing at most
+  // ==========================================================================
+  logic acc_valid;
+  logic rec_valid;
+
+  assign acc_valid = accept_i && (phase_q == '0) && rst_n;
+  assign rec_valid = record_i && (phase_q == rec_phase_q) && rst_n;
+
+  // Register requests to the readout ranges, one at a time, fields held
+  reg_req_t reg_req;
+  reg_req_t held_q;
+  logic     reg_busy_q;
+  reg_rsp_t reg_rsp;
+  addr_t    reg_addr;
+
+  assign reg_addr = reg_high_i ? (addr_t'(20'h01180) + addr_t'({reg_offset_i[3:0], 2'b00}))
+                               : (RO_BASE + addr_t'({reg_offset_i, 2'b00}));
+
+  always_comb begin
+    reg_req = held_q;
+    reg_req.valid = 1'b0;
+    if (reg_start_i && !reg_busy_q && rst_n) begin
+      reg_req.valid = 1'b1;
+      reg_req.write = reg_write_i;
+      reg_req.addr  = reg_addr;
+      reg_req.wdata = reg_wdata_i;
+      reg_req.strb  = reg_strb_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      held_q     <= '0;
+      reg_busy_q <= 1'b0;
+    end else begin
+      held_q <= reg_req;
+      if (reg_req.valid) begin
+        reg_busy_q <= 1'b1;
+      end else if (reg_rsp.ready) begin
+        reg_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+  logic [WORD_W-1:0] ro_tdata;
+  logic              ro_tvalid;
+  logic              ro_tlast;
+  logic              busy;
+
+  dbk_readout u_dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .rec_valid_i (rec_valid),
+      .rec_i       (rec_i),
+      .rec_seq_i   (rec_seq_i),
+      .acc_valid_i (acc_valid),
+      .acc_seq_i   (acc_seq_i),
+      .acc_event_i (acc_event_i),
+      .cfg_commit_i(cfg_commit_i),
+      .cnt_clear_i (cnt_clear_i),
+      .reg_req_i   (reg_req),
+      .reg_rsp_o   (reg_rsp),
+      .ro_tdata_o  (ro_tdata),
+      .ro_tvalid_o (ro_tvalid),
+      .ro_tlast_o  (ro_tlast),
+      .ro_tready_i (ro_tready_i),
+      .busy_o      (busy)
+  );
+
+  // ==========================================================================
+  // Reference: slot count, accept order and the picked event
+  // ==========================================================================
+  logic                    done;
+  logic                    first_word;
+  logic                    slot_free;
+  logic                    take;
+  logic                    drop;
+  logic [DERAND_CNT_W-1:0] held_slots_q;
+  logic [DERAND_CNT_W-1:0] waiting_q;
+  logic                    in_event_q;
+  logic [       ORD_W-1:0] in_ord_q;
+  logic [       ORD_W-1:0] out_ord_q;
+  logic [      LOST_W-1:0] lost_q;
+  logic                    tracked_q;
+  logic [     EVENT_W-1:0] tracked_event_q;
+  logic [      LOST_W-1:0] tracked_lost_q;
+  logic [             4:0] idle_q;
+
+  assign done       = ro_tvalid && ro_tready_i && ro_tlast;
+  assign first_word = ro_tvalid && !in_event_q;
+  assign slot_free  = (held_slots_q != DERAND_CNT_W'(DERAND_SLOTS)) || done;
+  assign take       = acc_valid && slot_free;
+  assign drop       = acc_valid && !slot_free;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      held_slots_q <= '0;
+      waiting_q    <= '0;
+      in_event_q   <= 1'b0;
+      in_ord_q     <= '0;
+      out_ord_q    <= '0;
+      lost_q       <= '0;
+      tracked_q    <= 1'b0;
+      idle_q       <= '0;
+    end else begin
+      held_slots_q <= held_slots_q + DERAND_CNT_W'(take) - DERAND_CNT_W'(done);
+      waiting_q <= waiting_q + DERAND_CNT_W'(take) - DERAND_CNT_W'(first_word && ro_tready_i);
+
+      if (ro_tvalid && ro_tready_i) begin
+        in_event_q <= !ro_tlast;
+      end
+
+      if (take) begin
+        in_ord_q <= in_ord_q + 1'b1;
+        lost_q   <= '0;
+      end else if (drop && (lost_q != '1)) begin
+        lost_q <= lost_q + 1'b1;
+      end
+
+      if (take && (in_ord_q == pick_q)) begin
+        tracked_q       <= 1'b1;
+        tracked_event_q <= acc_event_i;
+        tracked_lost_q  <= lost_q;
+      end else if (first_word && ro_tready_i && (out_ord_q == pick_q)) begin
+        tracked_q <= 1'b0;
+      end
+
+      if (first_word && ro_tready_i) begin
+        out_ord_q <= out_ord_q + 1'b1;
+      end
+
+      idle_q <= ((held_slots_q != '0) && !ro_tvalid) ? idle_q + 1'b1 : '0;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  always_comb begin
+    if (rst_n) begin
+      // Every event leaves once, in accept order, with its own header
+      if (first_word) begin
+        assert (waiting_q != '0);
+      end
+      if (first_word && (out_ord_q == pick_q)) begin
+        assert (tracked_q);
+        assert (ro_tdata[HDR0_EVENT_LSB+:EVENT_W] == tracked_event_q);
+        assert (ro_tdata[HDR0_LOST_LSB+:LOST_W] == tracked_lost_q);
+      end
+      if (done) begin
+        assert (held_slots_q != '0);
+      end
+
+      // An accept is taken whenever a slot is free
+      assert (u_dut.take == take);
+
+      // Busy exactly when fewer than four slots are free
+      assert (busy == (held_slots_q > DERAND_CNT_W'(BUSY_LEVEL)));
+
+      // Held events keep the port busy
+      assert (idle_q < 5'(IDLE_LIMIT));
+    end
+  end
+
+  // ==========================================================================
+  // Helper invariants for the induction
+  // ==========================================================================
+  logic [DERAND_IDX_W-1:0] tracked_slot;
+  logic [       ORD_W-1:0] tracked_age;
+
+  assign tracked_age = pick_q - out_ord_q;
+  assign tracked_slot = u_dut.u_ser.rd_ptr_q + DERAND_IDX_W'(tracked_age) + DERAND_IDX_W'(in_event_q);
+
+  always_comb begin
+    if (rst_n) begin
+      assert (held_slots_q <= DERAND_CNT_W'(DERAND_SLOTS));
+      assert (held_slots_q == waiting_q + DERAND_CNT_W'(in_event_q));
+      assert (u_dut.free_q == DERAND_CNT_W'(DERAND_SLOTS) - held_slots_q);
+      assert (held_slots_q == u_dut.u_ser.count_q + DERAND_CNT_W'(u_dut.job_active_q));
+      assert (u_dut.alloc_q == u_dut.u_ser.wr_ptr_q + DERAND_IDX_W'(u_dut.job_active_q));
+      assert (u_dut.u_ser.wr_ptr_q == u_dut.u_ser.rd_ptr_q + DERAND_IDX_W'(u_dut.u_ser.count_q));
+      assert (u_dut.lost_q == lost_q);
+      assert ((in_ord_q - out_ord_q) == ORD_W'(waiting_q));
+      assert (in_event_q == (u_dut.u_ser.active_q && !(ro_tvalid && (u_dut.u_ser.word_q == '0)
+                             && (u_dut.u_ser.word_last_q == REC_WORD_W'(EVENT_HEADER_WORDS - 1)))));
+      // Serializer sequencing
+      if (u_dut.u_ser.active_q) begin
+        assert (u_dut.u_ser.count_q != '0);
+      end
+      if (u_dut.u_ser.tvalid_q) begin
+        assert (u_dut.u_ser.active_q);
+        assert (!u_dut.u_ser.rd_wait_q);
+      end
+      if (u_dut.u_ser.rd_wait_q) begin
+        assert (u_dut.u_ser.active_q);
+      end
+      assert (u_dut.u_ser.rec_left_q <= REC_IDX_W'(MAX_WINDOW));
+      assert (u_dut.u_ser.word_q <= u_dut.u_ser.word_last_q);
+      if (u_dut.u_ser.active_q) begin
+        assert ((u_dut.u_ser.word_last_q == REC_WORD_W'(EVENT_HEADER_WORDS - 1))
+                || (u_dut.u_ser.word_last_q == REC_WORD_W'(RECORD_WORDS - 1)));
+      end
+      if (u_dut.u_ser.final_q) begin
+        assert (u_dut.u_ser.rec_left_q == '0);
+        assert (u_dut.u_ser.word_last_q == REC_WORD_W'(RECORD_WORDS - 1));
+      end
+      if (u_dut.u_ser.tlast_q) begin
+        assert (u_dut.u_ser.tvalid_q && u_dut.u_ser.final_q);
+        assert (u_dut.u_ser.word_q == u_dut.u_ser.word_last_q);
+      end else if (u_dut.u_ser.tvalid_q && u_dut.u_ser.final_q) begin
+        assert (u_dut.u_ser.word_q != u_dut.u_ser.word_last_q);
+      end
+      if (u_dut.u_ser.active_q && !u_dut.u_ser.final_q && (u_dut.u_ser.rec_left_q == '0)) begin
+        assert (u_dut.u_ser.rd_wait_q);
+      end
+      if (u_dut.u_ser.active_q && !u_dut.u_ser.tvalid_q && !u_dut.u_ser.rd_wait_q) begin
+        assert (u_dut.u_ser.rec_left_q != '0);
+      end
+
+      // Window spans of the registers, the copy job and every queued entry
+      assert ({1'b0, u_dut.u_regs.window_active_q[WINDOW_W-1:0]}
+              + {1'b0, u_dut.u_regs.window_active_q[2*WINDOW_W-1:WINDOW_W]} <= 3'd2);
+      assert ({1'b0, u_dut.u_regs.window_shadow_q[WINDOW_W-1:0]}
+              + {1'b0, u_dut.u_regs.window_shadow_q[2*WINDOW_W-1:WINDOW_W]} <= 3'd2);
+      assert ({1'b0, u_dut.job_pre_q} + {1'b0, u_dut.job_post_q} <= 3'd2 || !u_dut.job_active_q);
+      for (int entry = 0; entry < DERAND_SLOTS; entry++) begin
+        if (DERAND_IDX_W'(DERAND_IDX_W'(entry) - u_dut.u_ser.rd_ptr_q) < u_dut.u_ser.count_q
+            || u_dut.u_ser.count_q == DERAND_CNT_W'(DERAND_SLOTS)) begin
+          assert ({1'b0, u_dut.u_ser.desc_mem_q[entry].pre}
+                  + {1'b0, u_dut.u_ser.desc_mem_q[entry].post} <= 3'd2);
+        end
+      end
+      if (u_dut.job_active_q) begin
+        assert (u_dut.job_left_q + u_dut.job_index_q
+                == REC_IDX_W'(u_dut.job_pre_q) + REC_IDX_W'(u_dut.job_post_q) + 1'b1);
+      end
+      if (u_dut.u_ser.active_q) begin
+        assert (u_dut.u_ser.rec_left_q + u_dut.u_ser.rec_index_q
+                == REC_IDX_W'(u_dut.u_ser.head.pre) + REC_IDX_W'(u_dut.u_ser.head.post) + 1'b1);
+      end
+
+      // Copy job
+      assert (u_dut.job_left_q <= REC_IDX_W'(MAX_WINDOW));
+      if (!u_dut.job_active_q) begin
+        assert (u_dut.job_left_q == '0);
+        assert (!u_dut.copy_valid_q);
+      end
+      if (u_dut.job_active_q && (u_dut.job_left_q == '0)) begin
+        assert (u_dut.copy_valid_q && u_dut.copy_last_q);
+      end
+      if (u_dut.copy_valid_q && u_dut.copy_last_q) begin
+        assert (u_dut.job_left_q == '0);
+      end
+      assert (acc_valid -> !u_dut.job_active_q);
+
+      if (u_dut.job_active_q) begin
+        assert (u_dut.job_slot_q == u_dut.u_ser.wr_ptr_q);
+      end
+      if (tracked_q) begin
+        assert (tracked_age < ORD_W'(waiting_q));
+        if (u_dut.job_active_q && (tracked_age == ORD_W'(waiting_q - 1'b1))) begin
+          assert (u_dut.job_event_q == tracked_event_q);
+          assert (u_dut.job_lost_q == tracked_lost_q);
+        end else begin
+          assert (u_dut.u_ser.desc_mem_q[tracked_slot].event_num == tracked_event_q);
+          assert (u_dut.u_ser.desc_mem_q[tracked_slot].lost == tracked_lost_q);
+        end
+      end else begin
+        assert (ORD_W'(pick_q - out_ord_q) >= ORD_W'(waiting_q));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,241 @@
+// ============================================================================
+// fv_timing.sv : proof harness of the crossing flywheel
+// ============================================================================
+
+module fv_timing
+  import dbk_pkg::*;
+(
+    input logic clk_i,
+
+    // Free stimulus
+    input logic bc_strobe_i,
+    input logic orbit_i,
+    input logic l1a_i,
+    input logic ecr_i,
+    input logic accept_enable_i,
+    input logic cnt_clear_i
+);
+
+  localparam int CONFIRM_W = 4;
+  localparam int OFFSET_W = 4;
+  localparam int ERROR_W = 16;
+  localparam int HISTORY = CROSSING_CYCLES + 1;
+
+  // ==========================================================================
+  // Reset and constant settings
+  // ==========================================================================
+  logic                 init_q = 1'b1;
+  logic                 rst_n;
+  logic [    BCN_W-1:0] orbit_length_q;
+  logic [CONFIRM_W-1:0] confirm_q;
+  logic [ OFFSET_W-1:0] offset_q;
+
+  always_ff @(posedge clk_i) begin
+    init_q         <= 1'b0;
+    orbit_length_q <= orbit_length_q;
+    confirm_q      <= confirm_q;
+    offset_q       <= offset_q;
+  end
+
+  assign rst_n = !init_q;
+
+  // A single strobe or marker moves the phase by design when STROBE_CONFIRM is 1
+  always_comb begin
+    assume (orbit_length_q >= BCN_W'(ORBIT_LENGTH_MIN));
+    assume (confirm_q >= CONFIRM_W'(2));
+  end
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+  logic                    xing_start;
+  logic      [PHASE_W-1:0] phase;
+  xing_tag_t               xing_tag;
+  logic                    boundary;
+  logic                    acc_valid;
+  logic      [  SEQ_W-1:0] acc_seq;
+  logic      [EVENT_W-1:0] acc_event;
+  logic                    phase_locked;
+  logic                    orbit_locked;
+  logic      [  BCN_W-1:0] bcn;
+  logic      [ORBIT_W-1:0] orbit_count;
+  logic      [EVENT_W-1:0] event_count;
+  logic      [ERROR_W-1:0] strobe_errors;
+  logic      [ERROR_W-1:0] orbit_errors;
+
+  dbk_timing #(
+      .CONFIRM_W(CONFIRM_W),
+      .OFFSET_W (OFFSET_W),
+      .ERROR_W  (ERROR_W)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .bc_strobe_i     (bc_strobe_i),
+      .orbit_i         (orbit_i),
+      .l1a_i           (l1a_i),
+      .ecr_i           (ecr_i),
+      .orbit_length_i  (orbit_length_q),
+      .strobe_confirm_i(confirm_q),
+      .bcn_offset_i    (offset_q),
+      .accept_enable_i (accept_enable_i),
+      .cnt_clear_i     (cnt_clear_i),
+      .xing_start_o    (xing_start),
+      .phase_o         (phase),
+      .xing_tag_o      (xing_tag),
+      .boundary_o      (boundary),
+      .acc_valid_o     (acc_valid),
+      .acc_seq_o       (acc_seq),
+      .acc_event_o     (acc_event),
+      .phase_locked_o  (phase_locked),
+      .orbit_locked_o  (orbit_locked),
+      .bcn_o           (bcn),
+      .orbit_count_o   (orbit_count),
+      .event_count_o   (event_count),
+      .strobe_errors_o (strobe_errors),
+      .orbit_errors_o  (orbit_errors)
+  );
+
+  // ==========================================================================
+  // Reference: pin history, expected phase and crossing number
+  // ==========================================================================
+  logic [  HISTORY:1] strobe_hist_q;
+  logic               orbit_pin_q;
+  logic [PHASE_W-1:0] ref_phase_q;
+  logic               started_q;
+  logic [  BCN_W-1:0] bcn_expected;
+  logic               marker;
+  logic               marker_off;
+  logic               cand_valid_q;
+  logic [  BCN_W-1:0] cand_bcn_q;
+  logic               strobe_move_allowed;
+  logic               marker_move_allowed;
+
+  // Pin history, bit n holding the pin n cycles ago
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      strobe_hist_q <= '0;
+      orbit_pin_q   <= 1'b0;
+    end else begin
+      strobe_hist_q <= {strobe_hist_q[HISTORY-1:1], bc_strobe_i};
+      orbit_pin_q   <= orbit_i;
+    end
+  end
+
+  // A crossing may start off schedule only on a strobe that had a strobe one
+  // crossing earlier at the same position
+  assign strobe_move_allowed = strobe_hist_q[1] && strobe_hist_q[HISTORY];
+
+  assign bcn_expected = (bcn >= orbit_length_q - 1'b1) ? '0 : bcn + 1'b1;
+  assign marker = xing_start && orbit_pin_q;
+  assign marker_off = marker && orbit_locked && (bcn_expected != '0);
+  assign marker_move_allowed = marker && (!orbit_locked
+                                          || (cand_valid_q && (cand_bcn_q == bcn_expected)));
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      ref_phase_q  <= '0;
+      started_q    <= 1'b0;
+      cand_valid_q <= 1'b0;
+      cand_bcn_q   <= '0;
+    end else begin
+      if (xing_start) begin
+        ref_phase_q <= PHASE_W'(1);
+        started_q   <= 1'b1;
+      end else if (phase_locked) begin
+        ref_phase_q <= (ref_phase_q == PHASE_W'(CROSSING_CYCLES - 1)) ? '0 : ref_phase_q + 1'b1;
+      end
+      if (marker_off) begin
+        cand_valid_q <= 1'b1;
+        cand_bcn_q   <= bcn_expected;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  logic [BCN_W-1:0] bcn_past_q;
+  logic             xing_past_q;
+  logic             bcn_zero_allowed_q;
+  logic [BCN_W-1:0] bcn_expected_q;
+
+  always_ff @(posedge clk_i) begin
+    bcn_past_q         <= bcn;
+    xing_past_q        <= xing_start && started_q && rst_n;
+    bcn_zero_allowed_q <= marker_move_allowed;
+    bcn_expected_q     <= bcn_expected;
+  end
+
+  always_comb begin
+    if (rst_n && started_q) begin
+      // The phase runs on and a crossing starts every nine cycles
+      assert (xing_start || (ref_phase_q != '0));
+      assert (phase == (xing_start ? '0 : ref_phase_q));
+
+      // An off-schedule crossing start needs a confirmed strobe
+      if (xing_start && (ref_phase_q != '0)) begin
+        assert (strobe_move_allowed);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n && !init_q) begin
+      // The crossing number moves only at a crossing start, by one, unless
+      // a confirmed or first marker sets it to zero
+      if (!xing_past_q) begin
+        assert (bcn == bcn_past_q || !started_q);
+      end else if (bcn_zero_allowed_q) begin
+        assert ((bcn == '0) || (bcn == bcn_expected_q));
+      end else begin
+        assert (bcn == bcn_expected_q);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Helper invariants for the induction
+  // ==========================================================================
+  logic settled_q;
+
+  always_ff @(posedge clk_i) begin
+    settled_q <= !init_q;
+  end
+
+  always_comb begin
+    if (rst_n && settled_q) begin
+      assert (started_q == phase_locked);
+      assert (u_dut.phase_q <= PHASE_W'(CROSSING_CYCLES - 1));
+      assert (u_dut.last_bcn_q == orbit_length_q - 1'b1);
+      assert (!u_dut.confirm_single_q);
+      if (orbit_locked) begin
+        assert (phase_locked);
+      end
+      if (phase_locked) begin
+        assert (ref_phase_q == u_dut.phase_q);
+        assert (bcn <= orbit_length_q - 1'b1);
+        assert (u_dut.bcn_next_q == bcn_expected);
+        assert (u_dut.wrap_pending_q == (bcn >= orbit_length_q - 1'b1));
+      end else begin
+        assert (!u_dut.strobe_cand_valid_q);
+        assert (bcn == '0);
+        assert (u_dut.bcn_next_q == '0);
+      end
+      if (u_dut.orbit_cand_valid_q) begin
+        assert (cand_valid_q && (cand_bcn_q == u_dut.orbit_cand_bcn_q));
+      end
+      if (u_dut.strobe_cand_valid_q) begin
+        assert (u_dut.strobe_cand_count_q != '0);
+        assert (u_dut.strobe_cand_phase_q <= PHASE_W'(CROSSING_CYCLES - 1));
+        assert (u_dut.strobe_cand_phase_q != '0);
+        for (int distance = 1; distance <= CROSSING_CYCLES; distance++) begin
+          if (((int'(u_dut.phase_q) - int'(u_dut.strobe_cand_phase_q) + CROSSING_CYCLES)
+               % CROSSING_CYCLES) == (distance % CROSSING_CYCLES)) begin
+            assert (strobe_hist_q[distance+1]);
+          end
+        end
+      end
+    end
+  end
+
+endmodule

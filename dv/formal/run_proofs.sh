@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_proofs.sh : run the SymbiYosys proofs and summarize them
+# ============================================================================
+set -uo pipefail
+cd "$(dirname "$0")"
+
+out=${1:?build folder}
+jobs=${2:-2}
+limit=${3:-900}
+export TMPDIR=/tmp
+
+# Proof name, sby file and task
+proofs=(
+  "readout     readout.sby     prove"
+  "timing      timing.sby      prove"
+  "lane_slots  lane_slots.sby  prove"
+  "bridge      bridge.sby      access"
+  "bridge_req  bridge.sby      request"
+  "sorter      sorter.sby      bmc"
+  "sorter_cov  sorter.sby      cover"
+)
+
+for tool in sby yosys yices-smt2 bitwuzla timeout; do
+  command -v "$tool" > /dev/null || { echo "formal: missing tool $tool"; exit 1; }
+done
+mkdir -p "$out"
+
+run_one() {
+  local name=$1 file=$2 task=$3 out=$4 limit=$5
+  local start end
+  start=$(date +%s)
+  rm -rf "$out/$name"
+  timeout "$limit" sby -f -d "$out/$name" "$file" "$task" > "$out/$name.log" 2>&1
+  echo $? > "$out/$name.rc"
+  end=$(date +%s)
+  echo $((end - start)) > "$out/$name.time"
+}
+export -f run_one
+
+printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "'"$out"'" "'"$limit"'"'
+
+# Mode and depth come from the sby file of each proof
+describe() {
+  local file=$1 task=$2 mode depth
+  mode=$(grep -E "^(${task}: )?mode " "$file" | head -1 | awk '{print $NF}')
+  depth=$(grep -E "^(${task}: )?depth " "$file" | head -1 | awk '{print $NF}')
+  case "$mode" in
+    prove) echo "unbounded, k-induction k=$depth" ;;
+    bmc)   echo "bounded, depth $depth" ;;
+    cover) echo "cover, depth $depth" ;;
+    *)     echo "unknown mode" ;;
+  esac
+}
+
+failed=0
+printf '%-11s %-8s %-32s %s\n' "proof" "result" "mode" "time"
+for entry in "${proofs[@]}"; do
+  read -r name file task <<< "$entry"
+  status="ERROR"
+  rc=$(cat "$out/$name.rc" 2> /dev/null || echo 1)
+  if [ "$rc" = "124" ]; then
+    status="TIMEOUT"
+  elif [ -f "$out/$name/status" ]; then
+    status=$(awk '{print $1}' "$out/$name/status")
+  fi
+  [ "$status" = "PASS" ] || failed=1
+  printf '%-11s %-8s %-32s %ss\n' "$name" "$status" "$(describe "$file" "$task")" \
+    "$(cat "$out/$name.time" 2> /dev/null || echo "?")"
+  if [ "$status" != "PASS" ]; then
+    grep -E "failed assertion|counterexample|Unreached cover|ERROR" "$out/$name.log" | head -3 | sed 's/^/    /'
+  fi
+done
+
+if [ "$failed" -ne 0 ]; then
+  echo "formal: FAILED"
+  exit 1
+fi
+echo "formal: all proofs passed"

@@ -1,0 +1,23 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+cover: mode cover
+depth 14
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -I . --unroll-limit=100000 --top fv_sorter dbk_pkg.sv dbk_sorter.sv fv_sorter.sv
+prep -top fv_sorter
+flatten
+setundef -undriven -anyseq
+
+[files]
+../../rtl/common/dbk_assert.svh
+../../rtl/common/dbk_pkg.sv
+../../rtl/sorter/dbk_sorter.sv
+fv_sorter.sv
