@@ -223,6 +223,9 @@ module fv_readout
       // Busy exactly when fewer than four slots are free
       assert (busy == (held_slots_q > DERAND_CNT_W'(BUSY_LEVEL)));
 
+      // The picked event is reached
+      cover (first_word && ro_tready_i && (out_ord_q == pick_q) && tracked_q);
+
       // Held events keep the port busy
       assert (idle_q < 5'(IDLE_LIMIT));
     end

@@ -172,6 +172,9 @@ module fv_timing
       assert (xing_start || (ref_phase_q != '0));
       assert (phase == (xing_start ? '0 : ref_phase_q));
 
+      // A confirmed phase move is reached
+      cover (xing_start && (ref_phase_q != '0));
+
       // An off-schedule crossing start needs a confirmed strobe
       if (xing_start && (ref_phase_q != '0)) begin
         assert (strobe_move_allowed);

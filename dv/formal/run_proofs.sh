@@ -13,7 +13,9 @@ export TMPDIR=/tmp
 # Proof name, sby file and task
 proofs=(
   "readout     readout.sby     prove"
+  "readout_cov readout.sby     cover"
   "timing      timing.sby      prove"
+  "timing_cov  timing.sby      cover"
   "lane_slots  lane_slots.sby  prove"
   "bridge      bridge.sby      access"
   "bridge_req  bridge.sby      request"

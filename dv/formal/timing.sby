@@ -1,9 +1,12 @@
 [tasks]
 prove
+cover
 
 [options]
-mode prove
-depth 24
+prove: mode prove
+prove: depth 24
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc yices
