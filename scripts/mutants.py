@@ -236,9 +236,9 @@ def write_table(rows):
 # ----------------------------------------------------------------------------
 # Relocation: a row follows its old text when other edits move it
 # ----------------------------------------------------------------------------
-def locate(row, root=ROOT):
+def locate(row, root=None):
     """Return (index, message). index is None when the line is gone."""
-    path = root / row["file"]
+    path = (root or ROOT) / row["file"]
     if not path.exists():
         return None, "file gone"
     lines = path.read_text().splitlines()
