@@ -11,15 +11,15 @@ module tb_gate_reset;
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  localparam int CLK_HALF       = 1389;
-  localparam int PCLK_HALF      = 2000;
-  localparam int RESET_CYCLES   = 16;
-  localparam int SETTLE_CYCLES  = 16;
-  localparam int CHECK_CYCLES   = 200;
-  localparam int APB_TIMEOUT    = 64;
+  localparam int CLK_HALF = 1389;
+  localparam int PCLK_HALF = 2000;
+  localparam int RESET_CYCLES = 16;
+  localparam int SETTLE_CYCLES = 16;
+  localparam int CHECK_CYCLES = 200;
+  localparam int APB_TIMEOUT = 64;
 
   localparam logic [REG_ADDR_W-1:0] ID_ADDR_SPEC = 20'h00000;
-  localparam logic [31:0]           ID_EXPECTED  = 32'hDB4C_0100;
+  localparam logic [31:0] ID_EXPECTED = 32'hDB4C_0100;
 
   // --------------------------------------------------------------------------
   // Clocks and stimulus
@@ -32,31 +32,31 @@ module tb_gate_reset;
   always #CLK_HALF clk_i = ~clk_i;
   always #PCLK_HALF pclk_i = ~pclk_i;
 
-  logic [NUM_LANES-1:0]             link_valid_i = '0;
-  logic [NUM_LANES*WORD_W-1:0]      link_data_i = '0;
-  logic                             bc_strobe_i = 1'b0;
-  logic                             orbit_i = 1'b0;
-  logic                             l1a_i = 1'b0;
-  logic                             ecr_i = 1'b0;
-  logic                             ro_tready_i = 1'b1;
-  logic                             psel_i = 1'b0;
-  logic                             penable_i = 1'b0;
-  logic                             pwrite_i = 1'b0;
-  logic [REG_ADDR_W-1:0]            paddr_i = '0;
-  logic [REG_DATA_W-1:0]            pwdata_i = '0;
-  logic [3:0]                       pstrb_i = '0;
-  logic [2:0]                       pprot_i = '0;
+  logic [           NUM_LANES-1:0] link_valid_i = '0;
+  logic [    NUM_LANES*WORD_W-1:0] link_data_i = '0;
+  logic                            bc_strobe_i = 1'b0;
+  logic                            orbit_i = 1'b0;
+  logic                            l1a_i = 1'b0;
+  logic                            ecr_i = 1'b0;
+  logic                            ro_tready_i = 1'b1;
+  logic                            psel_i = 1'b0;
+  logic                            penable_i = 1'b0;
+  logic                            pwrite_i = 1'b0;
+  logic [          REG_ADDR_W-1:0] paddr_i = '0;
+  logic [          REG_DATA_W-1:0] pwdata_i = '0;
+  logic [                     3:0] pstrb_i = '0;
+  logic [                     2:0] pprot_i = '0;
 
-  logic                             out_valid_o;
-  logic                             out_first_o;
-  logic [NUM_OUT_LANES*WORD_W-1:0]  out_data_o;
-  logic [WORD_W-1:0]                ro_tdata_o;
-  logic                             ro_tvalid_o;
-  logic                             ro_tlast_o;
-  logic                             busy_o;
-  logic [REG_DATA_W-1:0]            prdata_o;
-  logic                             pready_o;
-  logic                             pslverr_o;
+  logic                            out_valid_o;
+  logic                            out_first_o;
+  logic [NUM_OUT_LANES*WORD_W-1:0] out_data_o;
+  logic [              WORD_W-1:0] ro_tdata_o;
+  logic                            ro_tvalid_o;
+  logic                            ro_tlast_o;
+  logic                            busy_o;
+  logic [          REG_DATA_W-1:0] prdata_o;
+  logic                            pready_o;
+  logic                            pslverr_o;
 
   dbk_top u_dut (
       .clk_i       (clk_i),
@@ -92,14 +92,16 @@ module tb_gate_reset;
   // --------------------------------------------------------------------------
   // Checks
   // --------------------------------------------------------------------------
-  wire [6:0] controls = {out_valid_o, out_first_o, ro_tvalid_o, ro_tlast_o, busy_o,
-                         pready_o, pslverr_o};
+  wire [6:0] controls = {
+    out_valid_o, out_first_o, ro_tvalid_o, ro_tlast_o, busy_o, pready_o, pslverr_o
+  };
   int errors = 0;
 
   task automatic check_known(input string when);
     if ($isunknown(controls)) begin
-      $display("ERROR %s: control outputs out_valid out_first ro_tvalid ro_tlast busy pready pslverr = %b",
-               when, controls);
+      $display(
+          "ERROR %s: control outputs out_valid out_first ro_tvalid ro_tlast busy pready pslverr = %b",
+          when, controls);
       errors++;
     end
   endtask
@@ -108,9 +110,9 @@ module tb_gate_reset;
                           output logic error);
     int waited = 0;
     @(posedge pclk_i);
-    psel_i    <= 1'b1;
-    paddr_i   <= addr;
-    pwrite_i  <= 1'b0;
+    psel_i   <= 1'b1;
+    paddr_i  <= addr;
+    pwrite_i <= 1'b0;
     @(posedge pclk_i);
     penable_i <= 1'b1;
     do begin
@@ -139,8 +141,8 @@ module tb_gate_reset;
     // The trigger path and the readout port are idle in core reset
     check_known("in reset");
     if (out_valid_o !== 1'b0 || ro_tvalid_o !== 1'b0 || busy_o !== 1'b0) begin
-      $display("ERROR in reset: out_valid %b ro_tvalid %b busy %b, expected 0",
-               out_valid_o, ro_tvalid_o, busy_o);
+      $display("ERROR in reset: out_valid %b ro_tvalid %b busy %b, expected 0", out_valid_o,
+               ro_tvalid_o, busy_o);
       errors++;
     end
 
