@@ -2,7 +2,6 @@
 # pnr.mk : layout of the small build, block by block
 # ============================================================================
 
-FLOW_HOME  ?= /opt/orfs/flow
 PNR_DIR    ?= $(BUILD)/pnr
 PNR_BUILD  ?= small
 PNR_CORES  ?= 4
@@ -23,6 +22,7 @@ PNR_BLOCKS ?= $(PNR_UNITS) $(PNR_PARTS)
 # The flow folder records the commit that it was laid out from, with a plus
 # sign when the work tree differed from it.
 $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS)): pnr-%:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must name the OpenROAD flow folder))
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo +)" \
 	  > $(PNR_DIR)/$*/commit.txt
