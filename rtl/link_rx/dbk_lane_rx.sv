@@ -508,4 +508,72 @@ module dbk_lane_rx
   `DBK_COVER(alignment_error_c, decide_i && (status == STATUS_ALIGN), clk_i, rst_ni)
   `DBK_COVER(older_duplicate_c, deliver && (hit[1] || hit[2]) && hit[0], clk_i, rst_ni)
 
+  // ==========================================================================
+  // Slot delivery order, as proved in dv/formal
+  // ==========================================================================
+`ifndef SYNTHESIS
+  localparam int SVA_STAMP_W = 8;
+  localparam int SVA_KEEP_SPAN = NUM_SLOTS - 1;
+
+  logic                   sva_keep;
+  logic [SVA_STAMP_W-1:0] sva_kept_q;
+  logic [  NUM_SLOTS-1:0] sva_alive_q;
+  logic [SVA_STAMP_W-1:0] sva_stamp_q [NUM_SLOTS];
+  logic [      TAG_W-1:0] sva_tag_q   [NUM_SLOTS];
+  logic [SVA_STAMP_W-1:0] sva_age     [NUM_SLOTS];
+  logic [  NUM_SLOTS-1:0] sva_dying;
+  logic [  NUM_SLOTS-1:0] sva_match;
+  logic [  NUM_SLOTS-1:0] sva_older;
+
+  assign sva_keep = keep_frame && !leave_locked;
+
+  // Frames are held from their keep until delivered, until the third later
+  // keep, or until the lane leaves LOCKED
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      sva_age[s] = sva_kept_q - sva_stamp_q[s];
+      sva_dying[s] = complete_locked && sva_alive_q[s] && (sva_age[s] == SVA_STAMP_W'(SVA_KEEP_SPAN));
+      sva_match[s] = sva_alive_q[s] && (sva_tag_q[s] == expected_i) && !sva_dying[s];
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      sva_older[s] = sva_match[s] && (SLOT_IDX_W'(s) != sel_slot)
+          && (sva_age[s] >= sva_age[sel_slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_kept_q  <= '0;
+      sva_alive_q <= '0;
+    end else if (leave_locked) begin
+      sva_alive_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (sva_keep && (sva_age[s] == SVA_STAMP_W'(SVA_KEEP_SPAN))) begin
+          sva_alive_q[s] <= 1'b0;
+        end
+      end
+      if (deliver) begin
+        sva_alive_q[sel_slot] <= 1'b0;
+      end
+      if (sva_keep) begin
+        sva_alive_q[wslot_q] <= 1'b1;
+        sva_stamp_q[wslot_q] <= sva_kept_q;
+        sva_tag_q[wslot_q]   <= tag_q;
+        sva_kept_q           <= sva_kept_q + 1'b1;
+      end
+    end
+  end
+
+  // The slot delivered for a tag holds the oldest held frame of that tag,
+  // and it is never delivered twice
+  `DBK_ASSERT(deliver_held_frame_a, deliver |-> sva_alive_q[sel_slot] && !sva_dying[sel_slot],
+              clk_i, rst_ni)
+  `DBK_ASSERT(deliver_expected_tag_a, deliver |-> (sva_tag_q[sel_slot] == expected_i), clk_i,
+              rst_ni)
+  `DBK_ASSERT(deliver_oldest_a, deliver |-> (sva_older == '0), clk_i, rst_ni)
+  `DBK_ASSERT(deliver_when_held_a, decide_i && locked && (sva_match != '0) |-> deliver, clk_i,
+              rst_ni)
+`endif
+
 endmodule

@@ -284,4 +284,72 @@ module dbk_readout
   `DBK_ASSERT_KNOWN(acc_known_a, acc_valid_i, clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(rec_known_a, rec_valid_i, clk_i, rst_ni)
 
+  // --------------------------------------------------------------------------
+  // Derandomizer order and slot count, as proved in dv/formal
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int SVA_BUSY_LEVEL = DERAND_SLOTS - BUSY_FREE_SLOTS;
+
+  typedef struct packed {
+    logic [EVENT_W-1:0] event_num;
+    logic [LOST_W-1:0]  lost;
+  } sva_entry_t;
+
+  sva_entry_t                    sva_order_q    [DERAND_SLOTS];
+  logic       [DERAND_IDX_W-1:0] sva_wr_q;
+  logic       [DERAND_IDX_W-1:0] sva_rd_q;
+  logic       [DERAND_CNT_W-1:0] sva_held_q;
+  logic       [DERAND_CNT_W-1:0] sva_waiting_q;
+  logic       [      LOST_W-1:0] sva_lost_q;
+  logic                          sva_in_event_q;
+  logic                          sva_done;
+  logic                          sva_first;
+  logic                          sva_take;
+
+  assign sva_done  = ro_tvalid_o && ro_tready_i && ro_tlast_o;
+  assign sva_first = ro_tvalid_o && !sva_in_event_q;
+  assign sva_take  = acc_valid_i && ((sva_held_q != DERAND_CNT_W'(DERAND_SLOTS)) || sva_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_wr_q       <= '0;
+      sva_rd_q       <= '0;
+      sva_held_q     <= '0;
+      sva_waiting_q  <= '0;
+      sva_lost_q     <= '0;
+      sva_in_event_q <= 1'b0;
+    end else begin
+      sva_held_q <= sva_held_q + DERAND_CNT_W'(sva_take) - DERAND_CNT_W'(sva_done);
+      sva_waiting_q <= sva_waiting_q + DERAND_CNT_W'(sva_take)
+          - DERAND_CNT_W'(sva_first && ro_tready_i);
+      if (ro_tvalid_o && ro_tready_i) begin
+        sva_in_event_q <= !ro_tlast_o;
+      end
+      if (sva_take) begin
+        sva_order_q[sva_wr_q] <= '{event_num: acc_event_i, lost: sva_lost_q};
+        sva_wr_q              <= sva_wr_q + 1'b1;
+        sva_lost_q            <= '0;
+      end else if (acc_valid_i && (sva_lost_q != '1)) begin
+        sva_lost_q <= sva_lost_q + 1'b1;
+      end
+      if (sva_first && ro_tready_i) begin
+        sva_rd_q <= sva_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // Events leave once each, in accept order, with their own header
+  `DBK_ASSERT(event_has_accept_a, sva_first |-> (sva_waiting_q != '0), clk_i, rst_ni)
+  `DBK_ASSERT(
+      event_in_accept_order_a,
+      sva_first |-> (ro_tdata_o[HDR0_EVENT_LSB+:EVENT_W] == sva_order_q[sva_rd_q].event_num) && (ro_tdata_o[HDR0_LOST_LSB+:LOST_W] == sva_order_q[sva_rd_q].lost),
+      clk_i, rst_ni)
+  `DBK_ASSERT(event_done_was_held_a, sva_done |-> (sva_held_q != '0), clk_i, rst_ni)
+
+  // An accept is taken whenever a slot is free, and busy tracks the count
+  `DBK_ASSERT(accept_taken_when_free_a, acc_valid_i |-> (take == sva_take), clk_i, rst_ni)
+  `DBK_ASSERT(busy_below_four_free_a, busy_o == (sva_held_q > DERAND_CNT_W'(SVA_BUSY_LEVEL)),
+              clk_i, rst_ni)
+`endif
+
 endmodule
