@@ -5,3 +5,4 @@ rtl/ctrl/dbk_run_ctrl.sv
 rtl/ctrl/dbk_ctrl_regs.sv
 rtl/ctrl/dbk_ctrl.sv
 dv/unit/ctrl/tb_ctrl.sv
+dv/formal/dbk_ctrl_sva.sv

@@ -1,3 +1,4 @@
 -f rtl/sorter/sorter.f
 dv/unit/sorter/tb_sorter_shape.sv
 dv/unit/sorter/tb_sorter.sv
+dv/formal/dbk_sorter_sva.sv

@@ -1,0 +1,53 @@
+// ============================================================================
+// dbk_ctrl_sva.sv : register bridge response checks, bound into dbk_ctrl
+// ============================================================================
+
+module dbk_ctrl_sva
+  import dbk_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      pclk_i,
+    input logic                      prst_n,
+    input logic                      pwrite_i,
+    input logic     [REG_ADDR_W-1:0] paddr_i,
+    input logic     [REG_DATA_W-1:0] pwdata_i,
+    input logic     [REG_DATA_W-1:0] prdata_o,
+    input logic                      pready_o,
+    input logic                      pslverr_o,
+    input reg_req_t                  reg_req_o,
+    input reg_rsp_t                  bus_rsp
+);
+
+  `include "dbk_assert.svh"
+
+  // Last request on the register bus and its response
+  reg_req_t                  sva_req_q;
+  logic     [REG_DATA_W-1:0] sva_rdata_q;
+  logic                      sva_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_req_q   <= '0;
+      sva_rdata_q <= '0;
+      sva_error_q <= 1'b0;
+    end else begin
+      if (reg_req_o.valid) begin
+        sva_req_q <= reg_req_o;
+      end
+      if (bus_rsp.ready) begin
+        sva_rdata_q <= bus_rsp.rdata;
+        sva_error_q <= bus_rsp.error;
+      end
+    end
+  end
+
+  // A response without error is the one of the request made for this access
+  `DBK_ASSERT(
+      bridge_response_of_access_a,
+      pready_o && !pslverr_o |-> (sva_req_q.addr == {paddr_i[REG_ADDR_W-1:2], 2'b00}) && (sva_req_q.write == pwrite_i) && (!pwrite_i || (sva_req_q.wdata == pwdata_i)) && !sva_error_q && (pwrite_i || (prdata_o == sva_rdata_q)),
+      pclk_i, prst_n)
+
+endmodule
+
+bind dbk_ctrl dbk_ctrl_sva u_ctrl_sva (.*);
