@@ -305,6 +305,7 @@ module dbk_readout
   logic                          sva_done;
   logic                          sva_first;
   logic                          sva_take;
+  logic       [             4:0] sva_idle_q;
 
   assign sva_done  = ro_tvalid_o && ro_tready_i && ro_tlast_o;
   assign sva_first = ro_tvalid_o && !sva_in_event_q;
@@ -318,7 +319,9 @@ module dbk_readout
       sva_waiting_q  <= '0;
       sva_lost_q     <= '0;
       sva_in_event_q <= 1'b0;
+      sva_idle_q     <= '0;
     end else begin
+      sva_idle_q <= ((sva_held_q != '0) && !ro_tvalid_o) ? sva_idle_q + 1'b1 : '0;
       sva_held_q <= sva_held_q + DERAND_CNT_W'(sva_take) - DERAND_CNT_W'(sva_done);
       sva_waiting_q <= sva_waiting_q + DERAND_CNT_W'(sva_take)
           - DERAND_CNT_W'(sva_first && ro_tready_i);
@@ -345,6 +348,9 @@ module dbk_readout
       sva_first |-> (ro_tdata_o[HDR0_EVENT_LSB+:EVENT_W] == sva_order_q[sva_rd_q].event_num) && (ro_tdata_o[HDR0_LOST_LSB+:LOST_W] == sva_order_q[sva_rd_q].lost),
       clk_i, rst_ni)
   `DBK_ASSERT(event_done_was_held_a, sva_done |-> (sva_held_q != '0), clk_i, rst_ni)
+
+  // Held events keep the port busy
+  `DBK_ASSERT(held_event_progress_a, sva_idle_q < 5'd12, clk_i, rst_ni)
 
   // An accept is taken whenever a slot is free, and busy tracks the count
   `DBK_ASSERT(accept_taken_when_free_a, acc_valid_i |-> (take == sva_take), clk_i, rst_ni)
