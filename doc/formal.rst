@@ -1,0 +1,221 @@
+..
+   ==========================================================================
+   formal.rst : formal proofs and their assertions
+   ==========================================================================
+
+#########################
+Dubreka-CJT Formal Proofs
+#########################
+
+1. Design
+=========
+
+``make formal`` runs SymbiYosys proofs of the properties that simulation
+reaches least easily: the order and count of readout events, the register
+bridge across resets of either clock domain, the crossing flywheel, the frame
+slot choice of a lane and the result of the sorter. Each proof has its own
+harness under ``dv/formal``. The harness drives the module under proof from
+free inputs within the rules of its ports, keeps a small reference of the
+property and states it as immediate assertions. Yosys reads the RTL with
+``read_slang`` as it is shipped.
+
+Every property is written a second time as a concurrent assertion with the
+macros of ``dbk_assert.svh``, so the unit and top-level tests check it in
+simulation. These are placed at the end of the RTL module, or in a bind module
+under ``dv/formal`` where the property spans a whole unit. Concurrent
+assertions use a small reference of their own, built only outside synthesis.
+
+Memories are replaced in the proofs by models whose read data is chosen
+freely by the solver in every read. A proof with such a model holds for any
+contents of the latency buffer, the derandomizer and the lane frame buffers.
+
+2. Proofs
+=========
+
+The proofs and their modes are listed below. An unbounded proof is a
+k-induction at the given depth, and a bounded proof checks every input
+sequence up to the given number of steps from reset.
+
+.. table:: Proofs of make formal
+
+   ===========  ===========  =================  ============================================
+   Proof        Module       Mode               Properties
+   ===========  ===========  =================  ============================================
+   readout      dbk_readout  unbounded, k = 16  Every taken accept leaves once, in accept
+                                                order, with its event number and dropped
+                                                count. An accept is taken whenever a slot
+                                                is free. busy_o is high exactly when fewer
+                                                than four slots are free. The port is never
+                                                idle for 12 cycles while an event is held.
+   readout_cov  dbk_readout  cover, 16 steps    The picked event leaves the port.
+   timing       dbk_timing   unbounded, k = 24  A crossing starts every nine cycles once
+                                                the phase is acquired. It starts off
+                                                schedule only on a strobe that had a strobe
+                                                one crossing earlier at the same position.
+                                                The crossing number moves only at a crossing
+                                                start, by one, unless the first marker or a
+                                                marker seen at the same position in an
+                                                earlier orbit sets it to zero.
+   timing_cov   dbk_timing   cover, 16 steps    An off-schedule crossing start is reached.
+   lane_slots   dbk_lane_rx  unbounded, k = 12  A delivered slot holds a kept frame of the
+                                                expected tag that was neither delivered nor
+                                                emptied. It is the oldest such frame. A
+                                                matching frame is never passed over.
+   bridge       dbk_ctrl     bounded, 40 steps  At most one request on the register bus. A
+                                                bus request follows an issued APB access and
+                                                never serves one twice. Each response
+                                                carries the data of its own access, or an
+                                                error after a core reset.
+   bridge_req   dbk_ctrl     bounded, 40 steps  A bus request carries the address and data
+                                                of the latest issued access.
+   sorter       dbk_sorter   bounded, 14 steps  One list per crossing, ordered by key. Slot
+                                                k holds the candidate of rank k (larger E_T
+                                                first, lower tile index on a tie). Slots
+                                                past the last valid candidate are zero.
+   sorter_cov   dbk_sorter   cover, 14 steps    The result check of the sorter proof is
+                                                reached.
+   ===========  ===========  =================  ============================================
+
+The concurrent assertions that state the same properties in simulation are
+listed below.
+
+.. table:: Matching concurrent assertions
+
+   ==========  =====================  ==============================================================
+   Proof       Placed in              Assertions
+   ==========  =====================  ==============================================================
+   readout     dbk_readout            event_has_accept_a, event_in_accept_order_a,
+                                      event_done_was_held_a, held_event_progress_a,
+                                      accept_taken_when_free_a, busy_below_four_free_a
+   timing      dbk_timing             xing_every_nine_a, single_strobe_holds_phase_a,
+                                      bcn_only_at_start_a, single_marker_holds_bcn_a
+   lane_slots  dbk_lane_rx            deliver_held_frame_a, deliver_expected_tag_a,
+                                      deliver_oldest_a, deliver_when_held_a
+   bridge      dbk_reg_master,        bridge_one_in_flight_a, bridge_request_after_flip_a,
+               dbk_apb_slave,         bridge_response_bounded_a, bridge_response_in_wait_a,
+               dbk_ctrl_sva (bind)    bridge_response_of_access_a
+   sorter      dbk_sorter_sva (bind)  sorter_list_per_crossing_a, sorter_leading_in_order_a
+   ==========  =====================  ==============================================================
+
+The bind modules are listed in the file lists of the ``ctrl``, ``sorter`` and
+``sorter_small`` unit tests, so they run in those tests only. The assertions
+in the RTL modules run in every test that contains the module.
+
+3. Harness Rules
+================
+
+3.1 Readout
+-----------
+
+Accepts arrive only at phase 0 of a nine-cycle crossing and records are written
+at one solver-chosen phase of every crossing, as in ``dbk_top``. Register
+requests go to the readout ranges one at a time. The sink ready, the accept
+sequence and event numbers, the window registers and the record data are free.
+The reference counts the held slots from the specification (a slot is taken by
+an accept while one is free or freed in the same cycle, and released by the
+last word) and follows one solver-chosen accept by its ordinal among the taken
+accepts. The derandomizer keeps its real size of 16 slots, because the module
+has no size parameter.
+
+3.2 Timing
+----------
+
+ORBIT_LENGTH (16 to 4095), STROBE_CONFIRM (2 to 15) and BCN_OFFSET are
+solver-chosen constants. All timing pins are free. STROBE_CONFIRM = 1 is left
+out because a single strobe then moves the phase by definition.
+
+3.3 Lane slots
+--------------
+
+Lane words, LANE_ENABLE, the decision pulse, the expected tag and the read
+sequence are free, and LOCK_GOOD, LOCK_BAD and BCN_ERR_LIMIT are solver-chosen
+constants from 1 to 15. The reference takes the keep, delivery and lock-drop
+events from the design and decides from the Dubreka-CJT Interface, section
+5.2, which frames are held and in which order. A frame is identified by the
+slot that holds it.
+
+3.4 Bridge
+----------
+
+Both clocks and both resets are free inputs, and the proof runs with
+``multiclock on``, so each flip-flop updates only on an edge of its own clock
+and the two clocks take any relation. Both resets are asserted in the initial
+state. The synchronizers are modelled as plain flip-flops, so metastability is
+not part of the proof. The APB master follows the APB4 rules, drops its access
+on an APB reset and puts a new identifier in the low bits of PWDATA for every
+access. Addresses are drawn from the lane register range, which the harness
+answers in place of the units, with read data and error made from the request.
+The timing pins of ``dbk_ctrl`` are held low, so the run state stays IDLE.
+
+3.5 Sorter
+----------
+
+The harness uses the ports only, so it also applies to another sorter with the
+same ports and parameters. It runs with BATCH = 4, NUM_BATCHES = 2 and
+NUM_OUT = 3. A crossing is NUM_BATCHES batches on consecutive cycles, and
+crossings start at least nine cycles apart. The objects are free except that
+E_T is limited to its three low bits, which keeps ties frequent and the search
+within reach of the solver. The proof checks one solver-chosen crossing
+against a reference rank computed from its candidates, one solver-chosen
+candidate and output slot at a time.
+
+4. Results
+==========
+
+The results below were measured with ``make formal`` (two proofs in parallel,
+``FORMAL_JOBS = 2``) on a shared machine under load. Each time is the wall time
+of one proof.
+
+.. table:: Results of make formal
+
+   ===========  ======  ========
+   Proof        Result  Time (s)
+   ===========  ======  ========
+   readout      PASS    203
+   readout_cov  PASS    10
+   timing       PASS    81
+   timing_cov   PASS    4
+   lane_slots   PASS    15
+   bridge       PASS    94
+   bridge_req   FAIL    9
+   sorter       PASS    49
+   sorter_cov   PASS    3
+   ===========  ======  ========
+
+The whole run took 254 s of wall time. The target fails while ``bridge_req``
+fails.
+
+5. Findings
+===========
+
+``bridge_req`` finds an APB reset that turns an issued access into a different
+one. The access is issued in the APB domain (request toggle flipped) and the
+flip reaches the core half. The APB reset then asserts before the core half
+has sampled the request fields, and clears them. The core half sees the
+flipped toggle while the APB reset indication has not yet reached it, and it
+issues a read of address 0x00000 with no strobes. The counterexample has the
+access issued at step 18, the APB reset at step 24 and the bus request at step
+27. The access in the trace is a read. A write issued in the same window would
+become this read, so it would neither take effect nor be refused, while the
+Dubreka-CJT Interface, section 2.2, expects an issued write to take effect and
+an unissued one to have no effect. The read of 0x00000 itself has no side
+effect in the current register map. Keeping the request fields out of the APB reset, so they hold
+until the next access is captured, would close the window.
+
+6. Limits
+=========
+
+The proofs leave the following unchecked.
+
+* The bridge proofs are bounded at 40 steps, which is about ten cycles of the
+  slower clock. Progress (every access ends) is checked only in simulation by
+  ``bridge_response_bounded_a``, with a limit of 256 pclk cycles.
+* The sorter proof is bounded, covers the first crossings after reset only and
+  limits E_T to three bits. The data registers of the sorter start from
+  arbitrary values, so earlier crossings are covered in part.
+* Record and header contents other than the event number and dropped count
+  are not checked by the readout proof, because the memories are free.
+* The lane proof takes the keep and delivery events from the design, so a
+  frame that the design never keeps is outside it. Framing and CRC are checked
+  by the unit test only.
+* ORBIT_LENGTH and STROBE_CONFIRM do not change during the timing proof.
