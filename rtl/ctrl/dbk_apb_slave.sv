@@ -185,14 +185,11 @@ module dbk_apb_slave
     end
   end
 
-  // Request fields, held for the core half until the next access
-  always_ff @(posedge pclk_i or negedge prst_ni) begin
-    if (!prst_ni) begin
-      req_write_o <= 1'b0;
-      req_addr_o  <= '0;
-      req_wdata_o <= '0;
-      req_strb_o  <= '0;
-    end else if (capture) begin
+  // Request fields, held for the core half until the next access. They are
+  // left out of the APB reset, because the core half can still sample them
+  // for an issued access before the reset reaches the core side.
+  always_ff @(posedge pclk_i) begin
+    if (capture) begin
       req_write_o <= pwrite_i;
       req_addr_o  <= {paddr_i[REG_ADDR_W-1:2], 2'b00};
       req_wdata_o <= pwdata_i;
