@@ -3,17 +3,17 @@
 // ============================================================================
 
 module dbk_ram_1r1w #(
-    parameter int DEPTH  = 64,
-    parameter int WIDTH  = 64,
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 64,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] waddr_i,
-    input  logic [WIDTH-1:0]  wdata_i,
+    input  logic [ WIDTH-1:0] wdata_i,
     input  logic              re_i,
     input  logic [ADDR_W-1:0] raddr_i,
-    output logic [WIDTH-1:0]  rdata_o
+    output logic [ WIDTH-1:0] rdata_o
 );
 
   `include "dbk_assert.svh"
@@ -23,10 +23,12 @@ module dbk_ram_1r1w #(
   // --------------------------------------------------------------------------
   // Register-file macros, 64 rows by 64 bits each
   // --------------------------------------------------------------------------
+  // verilog_format: off
   localparam int MACRO_W  = 64;
   localparam int MACRO_A  = 6;
   localparam int COLUMNS  = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int PADDED_W = COLUMNS * MACRO_W;
+  // verilog_format: on
 
   logic [PADDED_W-1:0] wdata_padded;
   logic [PADDED_W-1:0] rdata_padded;
@@ -75,12 +77,18 @@ module dbk_ram_1r1w #(
   // requesters' own resets have taken effect.
   bit checks_armed = 1'b0;
   always @(posedge clk_i) checks_armed <= 1'b1;
+`endif
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `DBK_ASSERT_KNOWN(enables_known_a, {we_i, re_i}, clk_i, checks_armed)
+  `DBK_ASSERT_KNOWN(write_addr_known_a, we_i ? waddr_i : '0, clk_i, checks_armed)
+  `DBK_ASSERT_KNOWN(read_addr_known_a, re_i ? raddr_i : '0, clk_i, checks_armed)
+  `DBK_ASSERT(write_addr_in_range_a, we_i |-> (int'(waddr_i) < DEPTH), clk_i, checks_armed)
+  `DBK_ASSERT(read_addr_in_range_a, re_i |-> (int'(raddr_i) < DEPTH), clk_i, checks_armed)
 
   // Same-row read and write in one cycle returns undefined data in the macro
-  ram_no_collision_a :
-  assert property (@(posedge clk_i) disable iff (!checks_armed)
-                   (we_i && re_i) |-> (waddr_i != raddr_i))
-  else $error("%m: read and write of one row in one cycle");
-`endif
+  `DBK_ASSERT(ram_no_collision_a, (we_i && re_i) |-> (waddr_i != raddr_i), clk_i, checks_armed)
 
 endmodule

@@ -3,16 +3,16 @@
 // ============================================================================
 
 module dbk_ram_sp #(
-    parameter int DEPTH  = 512,
-    parameter int WIDTH  = 64,
+    parameter  int DEPTH  = 512,
+    parameter  int WIDTH  = 64,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk_i,
     input  logic              en_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
-    input  logic [WIDTH-1:0]  wdata_i,
-    output logic [WIDTH-1:0]  rdata_o
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
   `include "dbk_assert.svh"
@@ -22,19 +22,21 @@ module dbk_ram_sp #(
   // --------------------------------------------------------------------------
   // Macro tiling: 64-row macros up to 64 rows, 256-row macros above
   // --------------------------------------------------------------------------
-  localparam int MACRO_W     = 256;
-  localparam int MACRO_D     = (DEPTH <= 64) ? 64 : 256;
-  localparam int MACRO_A     = $clog2(MACRO_D);
-  localparam int COLUMNS     = (WIDTH + MACRO_W - 1) / MACRO_W;
-  localparam int BANKS       = (DEPTH + MACRO_D - 1) / MACRO_D;
-  localparam int BANK_W      = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam int PADDED_W    = COLUMNS * MACRO_W;
+  // verilog_format: off
+  localparam int MACRO_W  = 256;
+  localparam int MACRO_D  = (DEPTH <= 64) ? 64 : 256;
+  localparam int MACRO_A  = $clog2(MACRO_D);
+  localparam int COLUMNS  = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int BANKS    = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int BANK_W   = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int PADDED_W = COLUMNS * MACRO_W;
+  // verilog_format: on
 
-  logic [BANK_W-1:0]   bank;
-  logic [BANK_W-1:0]   bank_q;
-  logic [MACRO_A-1:0]  row;
+  logic [BANK_W-1:0] bank;
+  logic [BANK_W-1:0] bank_q;
+  logic [MACRO_A-1:0] row;
   logic [PADDED_W-1:0] wdata_padded;
-  logic [PADDED_W-1:0] bank_rdata [BANKS];
+  logic [PADDED_W-1:0] bank_rdata[BANKS];
 
   assign wdata_padded = PADDED_W'(wdata_i);
   assign row          = MACRO_A'(addr_i);
@@ -104,10 +106,13 @@ module dbk_ram_sp #(
   // requesters' own resets have taken effect.
   bit checks_armed = 1'b0;
   always @(posedge clk_i) checks_armed <= 1'b1;
-
-  ram_addr_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!checks_armed) en_i |-> (int'(addr_i) < DEPTH))
-  else $error("%m: address out of range");
 `endif
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  `DBK_ASSERT_KNOWN(enable_known_a, en_i, clk_i, checks_armed)
+  `DBK_ASSERT_KNOWN(access_known_a, en_i ? {we_i, addr_i} : '0, clk_i, checks_armed)
+  `DBK_ASSERT(ram_addr_in_range_a, en_i |-> (int'(addr_i) < DEPTH), clk_i, checks_armed)
 
 endmodule
