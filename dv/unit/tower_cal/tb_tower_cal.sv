@@ -6,6 +6,7 @@ module tb_tower_cal;
 
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
+  import tb_bus_pkg::*;
 
   // --------------------------------------------------------------------------
   // Constants
@@ -37,8 +38,6 @@ module tb_tower_cal;
   lane_mask_t                    align_fail;
   xing_tag_t                     align_tag;
   logic                          cfg_commit;
-  reg_req_t                      reg_req;
-  reg_rsp_t                      reg_rsp;
   logic                          tower_valid;
   tower_array_t                  towers;
   xing_tag_t                     tower_tag;
@@ -51,6 +50,9 @@ module tb_tower_cal;
   xing_tag_t                     rows_tag;
   lane_mask_t                    rows_fail;
 
+  tb_reg_bus_if bus_if (.clk(clk));
+  reg_bus_master reg_bus = new(bus_if, RSP_TIMEOUT + QUIET_CYCLES);
+
   dbk_tower_cal u_cal (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -61,8 +63,8 @@ module tb_tower_cal;
       .align_fail_i (align_fail),
       .align_tag_i  (align_tag),
       .cfg_commit_i (cfg_commit),
-      .reg_req_i    (reg_req),
-      .reg_rsp_o    (reg_rsp),
+      .reg_req_i    (bus_if.req),
+      .reg_rsp_o    (bus_if.rsp),
       .tower_valid_o(tower_valid),
       .towers_o     (towers),
       .tower_tag_o  (tower_tag),
@@ -172,8 +174,8 @@ module tb_tower_cal;
   // Register bus master
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (reg_rsp.ready) rsp_count++;
-    if (rst_n && !reg_rsp.ready && (reg_rsp.error || reg_rsp.rdata != '0)) begin
+    if (bus_if.rsp.ready) rsp_count++;
+    if (rst_n && !bus_if.rsp.ready && (bus_if.rsp.error || bus_if.rsp.rdata != '0)) begin
       fail("response fields not zero outside ready");
     end
   end
@@ -181,39 +183,15 @@ module tb_tower_cal;
   task automatic bus_access(input logic write, input logic [19:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output logic error,
                             output logic answered);
-    int unsigned start;
-    int          waited;
-    @(negedge clk);
-    start         = rsp_count;
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    reg_req.strb  = strb;
-    @(negedge clk);
-    reg_req.valid = 1'b0;
-    answered      = 1'b0;
-    rdata         = '0;
-    error         = 1'b0;
-    for (waited = 0; waited < RSP_TIMEOUT; waited++) begin
-      @(negedge clk);
-      if (reg_rsp.ready) begin
-        answered = 1'b1;
-        rdata    = reg_rsp.rdata;
-        error    = reg_rsp.error;
-        break;
-      end
+    reg_result_t result;
+    reg_bus.access(write, addr, wdata, strb, result);
+    if (result.responses > 1) begin
+      fail($sformatf("%0d responses to one request at %05h", result.responses, addr));
     end
-    repeat (QUIET_CYCLES) @(posedge clk);
-    if (rsp_count - start > 1)
-      fail($sformatf("%0d responses to one request at %05h", rsp_count - start, addr));
-    @(negedge clk);
-    reg_req = '0;
+    answered = result.answered;
+    rdata    = result.rdata;
+    error    = result.error;
   endtask
-
-  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
-    for (int b = 0; b < 4; b++) strobe_mask[8*b+:8] = strb[b] ? 8'hFF : 8'h00;
-  endfunction
 
   function automatic logic [19:0] cal_addr(input int tower, input int layer);
     return CAL_BASE + 20'(8 * tower + 4 * layer);
@@ -529,7 +507,7 @@ module tb_tower_cal;
     align_fail  = '0;
     align_tag   = '0;
     cfg_commit  = 1'b0;
-    reg_req     = '0;
+    bus_if.req  = '0;
   endtask
 
   task automatic drain();
@@ -621,16 +599,16 @@ module tb_tower_cal;
     cal_queue.delete();
     stream_queue.delete();
     repeat (3) @(negedge clk);
-    rst_n         = 1'b1;
-    first_start   = rsp_count;
-    reg_req.valid = 1'b1;
-    reg_req.write = 1'b0;
-    reg_req.addr  = cal_addr(7, 0);
-    reg_req.strb  = 4'hF;
+    rst_n            = 1'b1;
+    first_start      = rsp_count;
+    bus_if.req.valid = 1'b1;
+    bus_if.req.write = 1'b0;
+    bus_if.req.addr  = cal_addr(7, 0);
+    bus_if.req.strb  = 4'hF;
     @(negedge clk);
-    reg_req.valid = 1'b0;
+    bus_if.req.valid = 1'b0;
     repeat (RSP_TIMEOUT) @(negedge clk);
-    reg_req = '0;
+    bus_if.req = '0;
     checks++;
     if (rsp_count != first_start + 1) fail("first access after reset not answered once");
     for (int eta = 0; eta < ETA; eta++) begin
