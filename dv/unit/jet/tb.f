@@ -1,4 +1,6 @@
 -f rtl/pileup/pileup.f
 -f rtl/jet/jet.f
+dv/common/tb_reg_bus_if.sv
+dv/common/tb_bus_pkg.sv
 dv/unit/jet/jet_model_pkg.sv
 dv/unit/jet/tb_jet.sv

@@ -7,6 +7,7 @@ module tb_jet;
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
   import jet_model_pkg::*;
+  import tb_bus_pkg::*;
 
   // ==========================================================================
   // Test constants
@@ -47,17 +48,18 @@ module tb_jet;
   logic                           rows_flush;
   row_group_t                     rows;
   logic                           cfg_commit;
-  reg_req_t                       reg_req;
   reg_rsp_t                       jet_rsp;
   reg_rsp_t                       pileup_rsp;
-  reg_rsp_t                       reg_rsp;
   logic                           pu_valid;
   pu_group_t                      pu_terms;
   logic                           jet_valid;
   logic                           jet_first;
   jet_batch_cands_t               jet_cands;
 
-  assign reg_rsp = jet_rsp | pileup_rsp;
+  tb_reg_bus_if bus_if (.clk(clk));
+  reg_bus_master reg_bus = new(bus_if, REG_TIMEOUT);
+
+  assign bus_if.rsp = jet_rsp | pileup_rsp;
 
   dbk_pileup u_pileup (
       .clk_i       (clk),
@@ -68,7 +70,7 @@ module tb_jet;
       .rows_flush_i(rows_flush),
       .rows_i      (rows),
       .cfg_commit_i(cfg_commit),
-      .reg_req_i   (reg_req),
+      .reg_req_i   (bus_if.req),
       .reg_rsp_o   (pileup_rsp),
       .pu_valid_o  (pu_valid),
       .pu_o        (pu_terms)
@@ -85,7 +87,7 @@ module tb_jet;
       .pu_valid_i  (pu_valid),
       .pu_i        (pu_terms),
       .cfg_commit_i(cfg_commit),
-      .reg_req_i   (reg_req),
+      .reg_req_i   (bus_if.req),
       .reg_rsp_o   (jet_rsp),
       .jet_valid_o (jet_valid),
       .jet_first_o (jet_first),
@@ -134,7 +136,7 @@ module tb_jet;
   // the first clock edge.
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (reset_edges > 0 && (jet_valid || pu_valid || reg_rsp.ready)) begin
+      if (reset_edges > 0 && (jet_valid || pu_valid || bus_if.rsp.ready)) begin
         $display("ERROR: output active in reset");
         errors++;
       end
@@ -143,7 +145,7 @@ module tb_jet;
       reset_edges = 0;
       if (rows_valid && rows_first) start_q.push_back(cycle);
 
-      if (reg_req.valid && reg_rsp.ready) begin
+      if (bus_if.req.valid && bus_if.rsp.ready) begin
         $display("ERROR: register response in the request cycle");
         errors++;
       end
@@ -258,28 +260,11 @@ module tb_jet;
                             input logic [REG_DATA_W-1:0] wdata, input logic [3:0] strb,
                             output logic [REG_DATA_W-1:0] rdata, output bit error,
                             output int count);
-    bit seen;
-    seen  = 1'b0;
-    count = 0;
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr = addr;
-    reg_req.wdata = wdata;
-    reg_req.strb = strb;
-    rdata = '0;
-    error = 1'b0;
-    @(negedge clk);
-    reg_req.valid = 1'b0;
-    for (int k = 0; k < REG_TIMEOUT; k++) begin
-      count += int'(reg_rsp.ready);
-      if (reg_rsp.ready && !seen) begin
-        seen  = 1'b1;
-        rdata = reg_rsp.rdata;
-        error = reg_rsp.error;
-      end
-      @(negedge clk);
-    end
+    reg_result_t result;
+    reg_bus.access(write, addr, wdata, strb, result);
+    rdata = result.rdata;
+    error = result.error;
+    count = result.responses;
   endtask
 
   function automatic int merge_bytes(input int old_value, input logic [31:0] wdata,
@@ -616,14 +601,14 @@ module tb_jet;
     pu_threshold_active  = PU_THRESHOLD_RESET;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    reg_req.valid = 1'b1;
-    reg_req.write = 1'b0;
-    reg_req.addr = JET_SEED_THRESHOLD_ADDR;
+    bus_if.req.valid = 1'b1;
+    bus_if.req.write = 1'b0;
+    bus_if.req.addr = JET_SEED_THRESHOLD_ADDR;
     @(negedge clk);
-    reg_req.valid = 1'b0;
-    if (!(reg_rsp.ready && !reg_rsp.error && reg_rsp.rdata == 32'(JET_SEED_THRESHOLD_RESET))) begin
-      $display("ERROR: first access after reset: ready %b error %b data %h", reg_rsp.ready,
-               reg_rsp.error, reg_rsp.rdata);
+    bus_if.req.valid = 1'b0;
+    if (!(bus_if.rsp.ready && !bus_if.rsp.error && bus_if.rsp.rdata == 32'(JET_SEED_THRESHOLD_RESET))) begin
+      $display("ERROR: first access after reset: ready %b error %b data %h", bus_if.rsp.ready,
+               bus_if.rsp.error, bus_if.rsp.rdata);
       errors++;
     end
     reg_access(PU_THRESHOLD_ADDR, 1'b0, '0, '0, rdata, error, count);
@@ -655,7 +640,7 @@ module tb_jet;
 
     rst_n      = 1'b0;
     cfg_commit = 1'b0;
-    reg_req    = '0;
+    bus_if.req = '0;
     rows_valid = 1'b0;
     rows_first = 1'b0;
     rows_flush = 1'b0;

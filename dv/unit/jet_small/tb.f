@@ -3,6 +3,8 @@
 +define+DBK_JET_WINDOW=7
 -f rtl/pileup/pileup.f
 -f rtl/jet/jet.f
+dv/common/tb_reg_bus_if.sv
+dv/common/tb_bus_pkg.sv
 dv/unit/jet/jet_model_pkg.sv
 dv/unit/jet/tb_jet.sv
 dv/unit/jet_small/tb_jet_small.sv
