@@ -1,2 +1,4 @@
 -f rtl/esums/esums.f
+dv/common/tb_reg_bus_if.sv
+dv/common/tb_bus_pkg.sv
 dv/unit/esums/tb_esums.sv

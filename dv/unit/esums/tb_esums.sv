@@ -6,6 +6,7 @@ module tb_esums;
 
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
+  import tb_bus_pkg::*;
 
   // --------------------------------------------------------------------------
   // Constants
@@ -52,10 +53,11 @@ module tb_esums;
   logic                       jet_valid;
   jet_cand_t  [JET_BATCH-1:0] jet_cand;
   logic                       cfg_commit;
-  reg_req_t                   reg_req;
-  reg_rsp_t                   reg_rsp;
   logic                       sums_valid;
   sums_t                      sums;
+
+  tb_reg_bus_if bus_if (.clk(clk));
+  reg_bus_master reg_bus = new(bus_if, RSP_TIMEOUT + QUIET_CYCLES);
 
   dbk_esums u_dut (
       .clk_i       (clk),
@@ -68,8 +70,8 @@ module tb_esums;
       .jet_valid_i (jet_valid),
       .jet_cand_i  (jet_cand),
       .cfg_commit_i(cfg_commit),
-      .reg_req_i   (reg_req),
-      .reg_rsp_o   (reg_rsp),
+      .reg_req_i   (bus_if.req),
+      .reg_rsp_o   (bus_if.rsp),
       .sums_valid_o(sums_valid),
       .sums_o      (sums)
   );
@@ -207,8 +209,8 @@ module tb_esums;
   // Register bus master
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (reg_rsp.ready) rsp_count++;
-    if (rst_n && !reg_rsp.ready && (reg_rsp.error || reg_rsp.rdata != '0)) begin
+    if (bus_if.rsp.ready) rsp_count++;
+    if (rst_n && !bus_if.rsp.ready && (bus_if.rsp.error || bus_if.rsp.rdata != '0)) begin
       fail("response fields not zero outside ready");
     end
   end
@@ -216,37 +218,15 @@ module tb_esums;
   task automatic bus_access(input logic write, input logic [19:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata, output logic error,
                             output logic answered);
-    int unsigned start;
-    @(negedge clk);
-    start         = rsp_count;
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    reg_req.strb  = strb;
-    @(negedge clk);
-    reg_req.valid = 1'b0;
-    answered      = 1'b0;
-    rdata         = '0;
-    error         = 1'b0;
-    for (int waited = 0; waited < RSP_TIMEOUT; waited++) begin
-      @(negedge clk);
-      if (reg_rsp.ready) begin
-        answered = 1'b1;
-        rdata    = reg_rsp.rdata;
-        error    = reg_rsp.error;
-        break;
-      end
+    reg_result_t result;
+    reg_bus.access(write, addr, wdata, strb, result);
+    if (result.responses > 1) begin
+      fail($sformatf("%0d responses to one request at %05h", result.responses, addr));
     end
-    repeat (QUIET_CYCLES) @(posedge clk);
-    if (rsp_count - start > 1) fail($sformatf("several responses to one request at %05h", addr));
-    @(negedge clk);
-    reg_req = '0;
+    answered = result.answered;
+    rdata    = result.rdata;
+    error    = result.error;
   endtask
-
-  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
-    for (int b = 0; b < 4; b++) strobe_mask[8*b+:8] = strb[b] ? 8'hFF : 8'h00;
-  endfunction
 
   function automatic int sign_extend_12(input logic [31:0] value);
     return int'(signed'(value[11:0]));
@@ -544,7 +524,7 @@ module tb_esums;
   // --------------------------------------------------------------------------
   task automatic idle_inputs();
     cfg_commit = 1'b0;
-    reg_req    = '0;
+    bus_if.req = '0;
   endtask
 
   initial begin
@@ -624,19 +604,19 @@ module tb_esums;
     model_reset();
     expect_queue.delete();
     repeat (3) @(negedge clk);
-    rst_n         = 1'b1;
-    first_start   = rsp_count;
-    reg_req.valid = 1'b1;
-    reg_req.write = 1'b0;
-    reg_req.addr  = HT_THRESHOLD_ADDR;
-    reg_req.strb  = 4'hF;
+    rst_n            = 1'b1;
+    first_start      = rsp_count;
+    bus_if.req.valid = 1'b1;
+    bus_if.req.write = 1'b0;
+    bus_if.req.addr  = HT_THRESHOLD_ADDR;
+    bus_if.req.strb  = 4'hF;
     @(negedge clk);
-    reg_req.valid = 1'b0;
+    bus_if.req.valid = 1'b0;
     repeat (RSP_TIMEOUT) @(negedge clk);
     checks++;
-    if (rsp_count != first_start + 1 || reg_rsp.ready)
+    if (rsp_count != first_start + 1 || bus_if.rsp.ready)
       fail("first access after reset not answered once");
-    reg_req = '0;
+    bus_if.req = '0;
     read_all();
     program_trig(0);
     commit();
