@@ -1,2 +1,4 @@
 -f rtl/egamma/egamma.f
+dv/common/tb_reg_bus_if.sv
+dv/common/tb_bus_pkg.sv
 dv/unit/egamma/tb_egamma.sv

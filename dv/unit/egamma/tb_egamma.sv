@@ -5,6 +5,7 @@
 module tb_egamma;
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
+  import tb_bus_pkg::*;
 
   // Stated latency from the rows_first_i cycle to the batch of core group 0
   localparam int LATENCY = 8;
@@ -35,11 +36,15 @@ module tb_egamma;
   logic                     rows_flush;
   row_group_t               rows;
   logic                     cfg_commit;
-  reg_req_t                 reg_req;
-  reg_rsp_t                 reg_rsp;
   logic                     eg_valid;
   logic                     eg_first;
   eg_batch_t                eg_batch;
+
+  // Eight cycles for the response and one to see that it has ended
+  localparam int REG_WINDOW = 9;
+
+  tb_reg_bus_if bus_if (.clk(clk));
+  reg_bus_master reg_bus = new(bus_if, REG_WINDOW);
 
   dbk_egamma u_dut (
       .clk_i       (clk),
@@ -50,8 +55,8 @@ module tb_egamma;
       .rows_flush_i(rows_flush),
       .rows_i      (rows),
       .cfg_commit_i(cfg_commit),
-      .reg_req_i   (reg_req),
-      .reg_rsp_o   (reg_rsp),
+      .reg_req_i   (bus_if.req),
+      .reg_rsp_o   (bus_if.rsp),
       .eg_valid_o  (eg_valid),
       .eg_first_o  (eg_first),
       .eg_batch_o  (eg_batch)
@@ -305,24 +310,14 @@ module tb_egamma;
   task automatic reg_access(input bit write, input logic [REG_ADDR_W-1:0] addr,
                             input logic [REG_DATA_W-1:0] wdata, input logic [3:0] strb,
                             output logic [REG_DATA_W-1:0] rdata, output bit error);
-    int waited;
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    reg_req.strb  = strb;
-    @(negedge clk);
-    reg_req.valid = 1'b0;
-    waited = 0;
-    while (reg_rsp.ready !== 1'b1 && waited < 8) begin
-      @(negedge clk);
-      waited++;
+    reg_result_t result;
+    reg_bus.access(write, addr, wdata, strb, result);
+    if (!result.answered) fail($sformatf("no response to %h", addr));
+    else if (result.responses != 1 || result.stray) begin
+      fail($sformatf("response to %h not a single pulse", addr));
     end
-    if (reg_rsp.ready !== 1'b1) fail($sformatf("no response to %h", addr));
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    @(negedge clk);
-    if (reg_rsp !== '0) fail($sformatf("response to %h not a single pulse", addr));
+    rdata = result.rdata;
+    error = result.error;
   endtask
 
   task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
@@ -366,24 +361,24 @@ module tb_egamma;
   // The copy must take the shadow as it was before the write of the same cycle
   task automatic write_during_commit(input logic [REG_ADDR_W-1:0] addr, input int value);
     int waited;
-    reg_req.valid = 1'b1;
-    reg_req.write = 1'b1;
-    reg_req.addr  = addr;
-    reg_req.wdata = value;
-    reg_req.strb  = 4'hF;
+    bus_if.req.valid = 1'b1;
+    bus_if.req.write = 1'b1;
+    bus_if.req.addr  = addr;
+    bus_if.req.wdata = value;
+    bus_if.req.strb  = 4'hF;
     cfg_commit    = 1'b1;
     @(negedge clk);
-    reg_req.valid = 1'b0;
+    bus_if.req.valid = 1'b0;
     cfg_commit    = 1'b0;
     active_threshold    = shadow_threshold;
     active_had_fraction = shadow_had_fraction;
     active_iso_fraction = shadow_iso_fraction;
     waited = 0;
-    while (reg_rsp.ready !== 1'b1 && waited < 8) begin
+    while (bus_if.rsp.ready !== 1'b1 && waited < 8) begin
       @(negedge clk);
       waited++;
     end
-    if (reg_rsp.ready !== 1'b1 || reg_rsp.error !== 1'b0) fail("write during commit");
+    if (bus_if.rsp.ready !== 1'b1 || bus_if.rsp.error !== 1'b0) fail("write during commit");
     @(negedge clk);
     case (addr)
       EG_SEED_THRESHOLD_ADDR: shadow_threshold = value;
@@ -593,7 +588,7 @@ module tb_egamma;
 
     rst_n      = 1'b1;
     cfg_commit = 1'b0;
-    reg_req    = '0;
+    bus_if.req = '0;
     idle_stream();
     #1 rst_n = 1'b0;
     checking = 1'b1;
