@@ -1,5 +1,5 @@
 # ============================================================================
-# synth.tcl : Yosys synthesis onto ASAP7 RVT cells
+# synth.tcl : Yosys elaboration and synthesis onto ASAP7 RVT cells
 # ============================================================================
 
 yosys -import
@@ -7,9 +7,8 @@ yosys -import
 # ----------------------------------------------------------------------------
 # Settings
 # ----------------------------------------------------------------------------
-set top      $::env(SYN_TOP)
+set step     $::env(SYN_STEP)
 set out_dir  $::env(SYN_OUT)
-set defines  $::env(SYN_DEFINES)
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set period   2778
 set vt       R
@@ -27,6 +26,27 @@ set macros   {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64}
 # netlist, matching the dont-use list of the ASAP7 layout flow.
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+file mkdir $out_dir
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+# The whole design is elaborated once and saved. Every unit is later taken
+# from this one elaboration, so it has exactly the parameters of its instance
+# in dbk_top. With the hierarchy kept, each instance is its own module, named
+# by type and instance path (dbk_sorter$dbk_top.u_jet_sorter, for example).
+if {$step eq "elab"} {
+  foreach macro $macros {
+    read_liberty -overwrite -setattr liberty_cell -lib $lib_dir/$macro.lib
+  }
+  read_slang -D DBK_ASAP7_MACROS {*}$::env(SYN_DEFINES) --keep-hierarchy \
+    -f rtl/dbk_top.f --top dbk_top
+  hierarchy -check -top dbk_top
+  tee -q -o $out_dir/modules.txt ls
+  write_rtlil $out_dir/design.il
+  return
+}
+
 # ----------------------------------------------------------------------------
 # Liberty files
 # ----------------------------------------------------------------------------
@@ -41,18 +61,27 @@ foreach lib $cell_libs {
 }
 set seq_path $lib_dir/$seq_lib
 
+# ----------------------------------------------------------------------------
+# Design of this run
+# ----------------------------------------------------------------------------
+read_rtlil $::env(SYN_DESIGN)
 foreach lib [concat $map_libs [list $seq_path]] {
   read_liberty -overwrite -setattr liberty_cell -lib $lib
 }
-foreach macro $macros {
-  read_liberty -overwrite -setattr liberty_cell -lib $lib_dir/$macro.lib
-}
 
-# ----------------------------------------------------------------------------
-# Read and elaborate
-# ----------------------------------------------------------------------------
-read_slang -D DBK_ASAP7_MACROS {*}$defines --keep-hierarchy -f rtl/dbk_top.f --top $top
-hierarchy -check -top $top
+if {$step eq "unit"} {
+  set top $::env(SYN_MODULE)
+  hierarchy -top $top
+} else {
+  # The units are synthesized on their own and stand as black boxes here, so
+  # this run maps only the glue logic of dbk_top.
+  set top dbk_top
+  hierarchy -top $top
+  foreach inst $::env(SYN_INSTS) {
+    blackbox "*\$dbk_top.$inst"
+  }
+  hierarchy -top $top
+}
 
 # ----------------------------------------------------------------------------
 # Generic synthesis
