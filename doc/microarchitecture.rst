@@ -72,8 +72,10 @@ shadow in the cycle of ``cfg_commit``, a one-cycle pulse from ``dbk_ctrl``.
 ====================
 
 ``dbk_ctrl`` registers the timing port and drives ``xing_start`` for one cycle
-at phase 0 of every crossing, with ``xing_tag`` (data BCN, data orbit and
-sequence number). It also drives ``phase`` (0 to 8).
+at phase 0 of every crossing. ``xing_tag`` (data BCN, data orbit and sequence
+number) of that crossing is registered and changes in the cycle after
+``xing_start``, then holds until the cycle after the next one. ``dbk_ctrl`` also
+drives ``phase`` (0 to 8).
 
 ``dbk_link_rx`` delivers the aligned words of a crossing on nine consecutive
 cycles (``align_valid``, ``align_word`` 0 to 8, ``align_data``), with the
@@ -139,8 +141,10 @@ cycles marks the load cycle L, in which the captured jet list, cluster list and
 sums are assembled into the 20-word record register. The record register drives
 ``rec_o`` and is read by the word sequencer, which produces words 0 to 7 of all
 four lanes in cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each
-lane is updated by one 64-bit parallel step per word, built at elaboration from
-the bit-serial CRC function. The output words are registered once more, so word
+lane is updated by one 64-bit parallel step per word. Each CRC bit is the XOR
+of a constant set of data and state bits, and the package builds these tap
+matrices from the polynomial at elaboration. The lane receivers use the same
+function. The output words are registered once more, so word
 0 leaves at L + 2.
 
 The timing of one crossing relative to its ``rows_first`` cycle R is given in the
@@ -205,3 +209,47 @@ sink always ready is given below.
    ==================================  ==========  ===================
    62-word event, back to back         66          make unit-readout
    ==================================  ==========  ===================
+
+7. Unit Boundaries
+==================
+
+Every signal that passes between units leaves a register, or enters one through
+at most a few gates. A unit can then be synthesized, timed and laid out alone
+with the port budgets of the constraint file, and no path between units holds
+more logic than one unit would.
+
+``make synth`` checks the rule on the default build after timing it as one
+design. For every data output of a unit that has a load in another unit or in
+the glue logic of ``dbk_top``, it takes the source delay (the latest arrival at
+the driving cell, clock to output included) and the sink delay (the part of the
+period used after it, setup included), both at the slow corner. An output meets
+the rule when, for each of its bits, one of the two is at most 278 ps, a tenth
+of the clock period. Outputs that reach only top-level ports are covered by the
+port budgets instead.
+
+The four outputs below are over the limit in the default build. Each still meets
+setup at the slow corner with the slack given, which ``make synth`` measured
+with the whole build timed as one design.
+
+.. table:: Exceptions to the boundary rule (make synth)
+
+   ===========================  ======  ====  =========  ================================
+   Output                       Source  Sink  Slack, SS  Reason
+   ===========================  ======  ====  =========  ================================
+   dbk_ctrl ``xing_start_o``    599     667   1511.7 ps  Decided from the registered
+                                                         strobe in the cycle of use.
+                                                         A register would move the
+                                                         schedule of every unit.
+   dbk_ctrl ``phase_o``         466     527   1785.7 ps  Taken from the same restart
+                                                         decision as ``xing_start_o``.
+   dbk_ctrl ``acc_valid_o``     1054    407   1317.1 ps  The accept uses the run state
+                                                         of its own crossing, which is
+                                                         decided in the same cycle.
+   dbk_out_fmt ``rec_valid_o``  306     457   2014.8 ps  Driven by ``rec_valid_q``
+                                                         alone. The source delay is
+                                                         the buffer tree that ABC
+                                                         built for its fanout.
+   ===========================  ======  ====  =========  ================================
+
+Delays are in ps. ``xing_tag_o`` of ``dbk_ctrl`` leaves a register, as section 3
+describes.

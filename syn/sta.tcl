@@ -12,6 +12,9 @@ set units    $::env(SYN_INSTS)
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set macros   {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64}
 set corners  {slow fast}
+if {[info exists ::env(SYN_CORNERS)] && $::env(SYN_CORNERS) ne ""} {
+  set corners $::env(SYN_CORNERS)
+}
 
 array set corner_tag {
   slow SS

@@ -240,7 +240,8 @@ def main():
         out(f"{'whole build':16s} {cells:10d} {buffers:9d} {flops:9d}  {text}")
 
         for step in (build / "time_elab.txt", top_dir / "time_synth.txt",
-                     build / "sta" / "time_sta.txt"):
+                     build / "sta" / "time_sta_slow.txt",
+                     build / "sta" / "time_sta_fast.txt"):
             step_s, step_kb = parse_time(step)
             seconds += step_s
             peak_kb = max(peak_kb, step_kb)

@@ -81,12 +81,19 @@ $(foreach build,default small,$(eval $(call syn_build,$(build))))
 # ----------------------------------------------------------------------------
 # Timing of all netlists together
 # ----------------------------------------------------------------------------
+# The corners of the whole build are timed in separate runs, because one run of
+# both needs more memory than this machine can be sure to have. The unit
+# boundaries are reported from the slow corner.
 # $(1) build, $(2) top module, $(3) netlists, $(4) output folder, $(5) units
 define syn_sta
 	@mkdir -p $(4)
-	SYN_TOP='$(2)' SYN_OUT=$(4) SYN_NETLISTS="$(3)" SYN_INSTS="$(5)" \
-	  $(TIMED) $(4)/time_sta.txt $(STA) -no_init -no_splash -exit syn/sta.tcl \
-	  > $(4)/sta.log 2>&1 || { tail -20 $(4)/sta.log; exit 1; }
+	for corner in slow fast; do \
+	  units="$$([ $$corner = slow ] && echo '$(5)')"; \
+	  SYN_TOP='$(2)' SYN_OUT=$(4) SYN_NETLISTS="$(3)" SYN_INSTS="$$units" \
+	    SYN_CORNERS=$$corner $(TIMED) $(4)/time_sta_$$corner.txt \
+	    $(STA) -no_init -no_splash -exit syn/sta.tcl > $(4)/sta_$$corner.log 2>&1 \
+	    || { tail -20 $(4)/sta_$$corner.log; exit 1; }; \
+	done
 endef
 
 syn_netlists = $(SYN_DIR)/$(1)/top/netlist.v \
