@@ -24,16 +24,12 @@ interface tb_apb_if (
   // --------------------------------------------------------------------------
   // APB4 protocol
   // --------------------------------------------------------------------------
-  wire setup_phase = psel && !penable;
-  wire access_phase = psel && penable;
-  wire waiting = access_phase && !pready;
+  wire                   setup_phase = psel && !penable;
+  wire                   access_phase = psel && penable;
+  wire                   waiting = access_phase && !pready;
 
   a_enable_after_setup :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(
-      penable
-  ) |-> $past(
-      setup_phase
-  ))
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(penable) |-> $past(setup_phase))
   else begin
     protocol_errors++;
     $error("APB: penable rose without a setup phase");

@@ -23,7 +23,7 @@ class tb_gt_sink;
   int         latency_max                                     = -1;
 
   // Recent frames, lane 0 words 0 to 8 first
-  out_frame_t recent       [$];
+  out_frame_t recent       [            $];
 
   // Results
   longint     frames;

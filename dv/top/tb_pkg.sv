@@ -33,9 +33,9 @@ package tb_pkg;
   } phys_t;
 
   typedef struct {
-    longint                          cycle;
-    int                              data_bcn;
-    longint                          data_orbit;
+    longint                           cycle;
+    int                               data_bcn;
+    longint                           data_orbit;
     logic [OUT_WORDS-1:0][WORD_W-1:0] words;
   } out_frame_t;
 

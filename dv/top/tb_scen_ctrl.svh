@@ -8,7 +8,6 @@ localparam int IN_SPY_WORDS = 2 * NUM_LANES;
 localparam int OUT_SPY_WORDS = 2 * NUM_OUT_LANES;
 
 logic [31:0] in_spy_image[IN_SPY_ENTRIES * WORDS_PER_FRAME][IN_SPY_WORDS];
-bit          in_spy_known[IN_SPY_ENTRIES * WORDS_PER_FRAME][IN_SPY_WORDS];
 
 // ----------------------------------------------------------------------------
 // Test selection
@@ -246,8 +245,10 @@ task automatic wait_spy_stopped(bit in_spy, bit out_spy, int limit_crossings);
     wait_crossings(1);
     waited++;
   end
-  if (in_spy && !status[1]) fail($sformatf("input spy stopped untriggered, SPY_STATUS %08x", status));
-  if (out_spy && !status[9]) fail($sformatf("output spy stopped untriggered, SPY_STATUS %08x", status));
+  if (in_spy && !status[1])
+    fail($sformatf("input spy stopped untriggered, SPY_STATUS %08x", status));
+  if (out_spy && !status[9])
+    fail($sformatf("output spy stopped untriggered, SPY_STATUS %08x", status));
   if (in_spy) regs.spy_in_armed = 0;
   if (out_spy) regs.spy_out_armed = 0;
   forget_spy_windows();
@@ -261,7 +262,6 @@ task automatic read_in_spy(bit full);
       if (!full && word != 1) continue;
       reg_read(IN_SPY_BASE + IN_SPY_STRIDE * REG_ADDR_W'(row) + REG_ADDR_W'(4 * word), data);
       in_spy_image[row][word] = data;
-      in_spy_known[row][word] = 1;
     end
   end
 endtask
@@ -381,7 +381,7 @@ function automatic bit same_payload(out_frame_t a, out_frame_t b);
 endfunction
 
 task automatic test_playback();
-  out_frame_t expected  [IN_SPY_ENTRIES];
+  out_frame_t expected        [IN_SPY_ENTRIES];
   int         index;
   int         matched;
   int         offset;
@@ -410,8 +410,9 @@ task automatic test_playback();
   for (int entry = 0; entry < IN_SPY_ENTRIES; entry++) begin
     index = captured_frame(entry_tag(entry), captured_before);
     if (index < 0) begin
-      fail($sformatf("input spy entry %0d: no output frame with crossing number %02x", entry,
-                     entry_tag(entry)));
+      fail($sformatf(
+           "input spy entry %0d: no output frame with crossing number %02x", entry, entry_tag(entry)
+           ));
       return;
     end
     expected[entry] = gt.recent[index];
@@ -429,7 +430,7 @@ task automatic test_playback();
   wait_crossings(5 * IN_SPY_ENTRIES);
 
   // The last 32 frames must repeat the captured outputs in entry order
-  best = 0;
+  best   = 0;
   offset = -1;
   for (int start = 0; start < IN_SPY_ENTRIES; start++) begin
     matched = 0;
@@ -442,14 +443,17 @@ task automatic test_playback();
       offset = start;
     end
   end
-  note($sformatf("playback: %0d of %0d frames repeat the captured outputs (entry offset %0d)",
-                 best, 2 * IN_SPY_ENTRIES, offset));
+  note($sformatf(
+       "playback: %0d of %0d frames repeat the captured outputs (entry offset %0d)",
+       best,
+       2 * IN_SPY_ENTRIES,
+       offset
+       ));
   if (best != 2 * IN_SPY_ENTRIES) begin
-    fail($sformatf("playback reproduced %0d of %0d captured output frames", best,
-                   2 * IN_SPY_ENTRIES));
+    fail($sformatf("playback reproduced %0d of %0d captured output frames", best, 2 * IN_SPY_ENTRIES
+         ));
   end
-  if (gt.recent[gt.recent.size()-1].cycle < playback_from)
-    fail("no output frame during playback");
+  if (gt.recent[gt.recent.size()-1].cycle < playback_from) fail("no output frame during playback");
 
   // Playback off, links back
   reg_write(PLAYBACK_ADDR, 32'h0);
