@@ -20,6 +20,7 @@ class tb_link_phy;
   int                         occupancy                               = 64;
   int                         small_max                               = 31;
   bit                         accuracy_mode                           = 0;
+  bit                         hold_towers                             = 0;
   logic       [    RAW_W-1:0] em           [      ETA] [        PHI];
   logic       [    RAW_W-1:0] had          [      ETA] [        PHI];
 
@@ -56,6 +57,9 @@ class tb_link_phy;
     int phi0;
     int size;
     logic [RAW_W-1:0] level;
+
+    // A scenario that writes em and had itself keeps them for later crossings
+    if (hold_towers) return;
 
     occ = occupancy;
     top = small_max;

@@ -642,6 +642,8 @@ task automatic test_accuracy();
   stop_run();
 endtask
 
+`include "tb_scen_corner.svh"
+
 // ----------------------------------------------------------------------------
 // Start and end of a run
 // ----------------------------------------------------------------------------
@@ -750,6 +752,7 @@ initial begin
     "resets": max_cycles = 30000;
     "readout": max_cycles = 60000;
     "accuracy": max_cycles = 120000;
+    "corners": max_cycles = 30000;
     default: begin
       fail($sformatf("unknown test %s", test_name));
       max_cycles = 0;
@@ -770,6 +773,7 @@ initial begin
     "timing":         test_timing();
     "resets":         test_resets();
     "accuracy":       test_accuracy();
+    "corners":        test_corners();
     default:          ;
   endcase
   finish_test();

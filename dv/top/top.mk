@@ -10,7 +10,7 @@ TOP_SOURCES    := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) \
                   $(wildcard dv/cov/*.sv dv/cov/*.svh dv/cov/*.f)
 
 TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log tb.log sim.log
-TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small
+TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small corners
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
