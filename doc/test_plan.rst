@@ -60,8 +60,13 @@ to ``build/cov/uncovered.txt``, and annotated sources to ``build/cov/annotate``.
 Every cover point is an SVA ``cover property`` in one of the cover modules
 ``dbk_cov_data`` and ``dbk_cov_ctrl`` (``dv/cov``), which are bound into
 ``dbk_top`` in both top-level models. ``make coverage`` reads the hit count
-of each point named in the first column of the table below from the merged
+of each point named in the first column of the tables below from the merged
 coverage data, and fails when a point is missing or was never hit.
+
+The last column names a test in which the point was hit in the last measured
+run. "Not run" marks a point whose covering test (in parentheses) was not part
+of that run, and "no test yet" marks a point that no test exercises yet. The
+spy capture and playback points wait for the control and spy scenarios.
 
 3.1 Data path
 -------------
@@ -73,31 +78,31 @@ The cover points of the trigger path and the readout are listed below.
    ===========================  =============================================  ==============  ================
    Cover point                  What it shows                                  Module          Hit by
    ===========================  =============================================  ==============  ================
-   ``cp_eg_plateau``            An e/gamma seed with an equal EM neighbour     dbk_cov_data    top-corners
+   ``cp_eg_plateau``            An e/gamma seed with an equal EM neighbour     dbk_cov_data    top-small
                                 later in raster order (plateau, one object)
-   ``cp_eg_halo_max``           A halo tower beating its 3x3 neighbours next   dbk_cov_data    top-corners
+   ``cp_eg_halo_max``           A halo tower beating its 3x3 neighbours next   dbk_cov_data    top-small
                                 to a core tower above the seed threshold
-   ``cp_eg_saturated``          An e/gamma candidate with a saturated tower    dbk_cov_data    top-corners
-   ``cp_jet_plateau``           A jet seed with an equal 3x3 sum to its right  dbk_cov_data    top-corners
+   ``cp_eg_saturated``          An e/gamma candidate with a saturated tower    dbk_cov_data    top-small
+   ``cp_jet_plateau``           A jet seed with an equal 3x3 sum to its right  dbk_cov_data    top-small
                                 or below (plateau, one object)
-   ``cp_jet_saturated``         A jet candidate with a saturated tower         dbk_cov_data    top-corners
-   ``cp_sums_tower_saturated``  Sum flags set by a saturated tower while the   dbk_cov_data    top-corners
+   ``cp_jet_saturated``         A jet candidate with a saturated tower         dbk_cov_data    top-small
+   ``cp_sums_tower_saturated``  Sum flags set by a saturated tower while the   dbk_cov_data    top-small
                                 scalar sum is in range
-   ``cp_sums_ht_saturated``     HT flagged as saturated                        dbk_cov_data    top-corners
-   ``cp_lane_disabled``         A crossing with a disabled lane                dbk_cov_data    top-corners
-   ``cp_lane_unlocked``         A crossing failed by an unlocked lane          dbk_cov_data    top-corners
-   ``cp_lane_align``            A crossing failed by an alignment error        dbk_cov_data    top-corners
-   ``cp_lane_bcn``              A crossing failed by a crossing-number error   dbk_cov_data    top-corners
-   ``cp_lane_marker``           A crossing failed by a marker error            dbk_cov_data    top-corners
-   ``cp_lane_crc``              A crossing failed by a CRC error               dbk_cov_data    top-corners
-   ``cp_lane_crc_relock``       A lane that lost lock after a CRC error in a   dbk_cov_data    top-corners
+   ``cp_sums_ht_saturated``     HT flagged as saturated                        dbk_cov_data    top-small
+   ``cp_lane_disabled``         A crossing with a disabled lane                dbk_cov_data    not run (top-corners)
+   ``cp_lane_unlocked``         A crossing failed by an unlocked lane          dbk_cov_data    top-small
+   ``cp_lane_align``            A crossing failed by an alignment error        dbk_cov_data    not run (top-corners)
+   ``cp_lane_bcn``              A crossing failed by a crossing-number error   dbk_cov_data    top-small
+   ``cp_lane_marker``           A crossing failed by a marker error            dbk_cov_data    not run (top-lanes)
+   ``cp_lane_crc``              A crossing failed by a CRC error               dbk_cov_data    not run (top-lanes)
+   ``cp_lane_crc_relock``       A lane that lost lock after a CRC error in a   dbk_cov_data    not run (top-lanes)
                                 run locks again while RUNNING
-   ``cp_window_wrap``           A readout window read across the 512-row wrap  dbk_cov_data    top-corners
+   ``cp_window_wrap``           A readout window read across the 512-row wrap  dbk_cov_data    not run (top-corners)
                                 of the latency buffer
-   ``cp_derand_full_drop``      An accept dropped because no derandomizer      dbk_cov_data    top-derand_full
+   ``cp_derand_full_drop``      An accept dropped because no derandomizer      dbk_cov_data    not run (top-derand_full)
                                 slot was free
-   ``cp_busy_set``              ``busy_o`` asserted                            dbk_cov_data    top-derand_full
-   ``cp_busy_clear``            ``busy_o`` released after the sink recovered   dbk_cov_data    top-derand_full
+   ``cp_busy_set``              ``busy_o`` asserted                            dbk_cov_data    not run (top-derand_full)
+   ``cp_busy_clear``            ``busy_o`` released after the sink recovered   dbk_cov_data    not run (top-derand_full)
    ===========================  =============================================  ==============  ================
 
 3.2 Control, timing and spies
@@ -112,48 +117,48 @@ reset, except for the core-reset cause itself.
    ===============================  ============================================  ==============  ================
    Cover point                      What it shows                                 Module          Hit by
    ===============================  ============================================  ==============  ================
-   ``cp_run_idle_starting``         Run state IDLE to STARTING                    dbk_cov_ctrl    top-smoke
-   ``cp_run_starting_running``      Run state STARTING to RUNNING                 dbk_cov_ctrl    top-smoke
-   ``cp_run_running_stopping``      Run state RUNNING to STOPPING                 dbk_cov_ctrl    top-smoke
-   ``cp_run_stopping_idle``         Run state STOPPING to IDLE                    dbk_cov_ctrl    top-smoke
-   ``cp_copy_idle``                 Physics copy at an orbit boundary in IDLE     dbk_cov_ctrl    top-smoke
-   ``cp_copy_starting``             Physics copy at the first boundary in         dbk_cov_ctrl    top-smoke
+   ``cp_run_idle_starting``         Run state IDLE to STARTING                    dbk_cov_ctrl    top-small
+   ``cp_run_starting_running``      Run state STARTING to RUNNING                 dbk_cov_ctrl    top-small
+   ``cp_run_running_stopping``      Run state RUNNING to STOPPING                 dbk_cov_ctrl    top-small
+   ``cp_run_stopping_idle``         Run state STOPPING to IDLE                    dbk_cov_ctrl    top-small
+   ``cp_copy_idle``                 Physics copy at an orbit boundary in IDLE     dbk_cov_ctrl    top-small
+   ``cp_copy_starting``             Physics copy at the first boundary in         dbk_cov_ctrl    top-small
                                     STARTING
-   ``cp_accept_orbit_ecr``          Accept, orbit marker and event-counter reset  dbk_cov_ctrl    top-timing
+   ``cp_accept_orbit_ecr``          Accept, orbit marker and event-counter reset  dbk_cov_ctrl    not run (top-timing)
                                     taken in one crossing of a run
-   ``cp_pslverr_unmapped``          PSLVERR for a read of an unlisted address     dbk_cov_ctrl    top-smoke
-   ``cp_pslverr_read_only``         PSLVERR for a write to a read-only register   dbk_cov_ctrl    top-smoke
-   ``cp_pslverr_physics_run``       PSLVERR for a physics write outside IDLE      dbk_cov_ctrl    top-smoke
-   ``cp_pslverr_orbit_run``         PSLVERR for ORBIT_LENGTH or STROBE_CONFIRM    dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_unmapped``          PSLVERR for a read of an unlisted address     dbk_cov_ctrl    top-small
+   ``cp_pslverr_read_only``         PSLVERR for a write to a read-only register   dbk_cov_ctrl    top-small
+   ``cp_pslverr_physics_run``       PSLVERR for a physics write outside IDLE      dbk_cov_ctrl    top-small
+   ``cp_pslverr_orbit_run``         PSLVERR for ORBIT_LENGTH or STROBE_CONFIRM    dbk_cov_ctrl    top-small
                                     written outside IDLE
-   ``cp_pslverr_range``             PSLVERR for a value outside its range         dbk_cov_ctrl    top-smoke
-   ``cp_pslverr_start``             PSLVERR for START outside IDLE                dbk_cov_ctrl    top-smoke
-   ``cp_pslverr_stop``              PSLVERR for STOP outside RUNNING              dbk_cov_ctrl    top-smoke
-   ``cp_pslverr_in_window``         PSLVERR for an input spy window access while  dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_range``             PSLVERR for a value outside its range         dbk_cov_ctrl    top-small
+   ``cp_pslverr_start``             PSLVERR for START outside IDLE                dbk_cov_ctrl    top-small
+   ``cp_pslverr_stop``              PSLVERR for STOP outside RUNNING              dbk_cov_ctrl    top-small
+   ``cp_pslverr_in_window``         PSLVERR for an input spy window access while  dbk_cov_ctrl    top-small
                                     the spy is armed or playback is on
-   ``cp_pslverr_out_window``        PSLVERR for an output spy window access       dbk_cov_ctrl    not yet hit
+   ``cp_pslverr_out_window``        PSLVERR for an output spy window access       dbk_cov_ctrl    no test yet
                                     while the output spy is armed
-   ``cp_pslverr_arm_in_playback``   PSLVERR for arming the input spy during       dbk_cov_ctrl    not yet hit
+   ``cp_pslverr_arm_in_playback``   PSLVERR for arming the input spy during       dbk_cov_ctrl    no test yet
                                     playback
-   ``cp_pslverr_playback_armed``    PSLVERR for enabling playback while the       dbk_cov_ctrl    top-smoke
+   ``cp_pslverr_playback_armed``    PSLVERR for enabling playback while the       dbk_cov_ctrl    top-small
                                     input spy is armed
-   ``cp_pslverr_core_reset``        PSLVERR for an access while the core is in    dbk_cov_ctrl    top-resets
+   ``cp_pslverr_core_reset``        PSLVERR for an access while the core is in    dbk_cov_ctrl    not run (top-resets)
                                     reset
-   ``cp_spy_in_command``            Input spy triggered by SPY_CONTROL            dbk_cov_ctrl    top-smoke
-   ``cp_spy_in_accept``             Input spy triggered by an accept              dbk_cov_ctrl    not yet hit
-   ``cp_spy_in_lane_failure``       Input spy triggered by a lane failure         dbk_cov_ctrl    not yet hit
-   ``cp_spy_in_bcn``                Input spy triggered by its crossing number    dbk_cov_ctrl    not yet hit
-   ``cp_spy_in_stopped``            Input spy stopped after its post-trigger      dbk_cov_ctrl    top-smoke
+   ``cp_spy_in_command``            Input spy triggered by SPY_CONTROL            dbk_cov_ctrl    top-small
+   ``cp_spy_in_accept``             Input spy triggered by an accept              dbk_cov_ctrl    no test yet
+   ``cp_spy_in_lane_failure``       Input spy triggered by a lane failure         dbk_cov_ctrl    no test yet
+   ``cp_spy_in_bcn``                Input spy triggered by its crossing number    dbk_cov_ctrl    no test yet
+   ``cp_spy_in_stopped``            Input spy stopped after its post-trigger      dbk_cov_ctrl    top-small
                                     crossings
-   ``cp_spy_out_command``           Output spy triggered by SPY_CONTROL           dbk_cov_ctrl    not yet hit
-   ``cp_spy_out_accept``            Output spy triggered by an accept             dbk_cov_ctrl    not yet hit
-   ``cp_spy_out_lane_failure``      Output spy triggered by a lane failure        dbk_cov_ctrl    not yet hit
-   ``cp_spy_out_bcn``               Output spy triggered by its crossing number   dbk_cov_ctrl    not yet hit
-   ``cp_spy_out_stopped``           Output spy stopped after its post-trigger     dbk_cov_ctrl    not yet hit
+   ``cp_spy_out_command``           Output spy triggered by SPY_CONTROL           dbk_cov_ctrl    no test yet
+   ``cp_spy_out_accept``            Output spy triggered by an accept             dbk_cov_ctrl    no test yet
+   ``cp_spy_out_lane_failure``      Output spy triggered by a lane failure        dbk_cov_ctrl    no test yet
+   ``cp_spy_out_bcn``               Output spy triggered by its crossing number   dbk_cov_ctrl    no test yet
+   ``cp_spy_out_stopped``           Output spy stopped after its post-trigger     dbk_cov_ctrl    no test yet
                                     crossings
-   ``cp_playback_start``            Playback started                              dbk_cov_ctrl    not yet hit
-   ``cp_playback_bcn``              Played crossing number taken from lane 0      dbk_cov_ctrl    not yet hit
-   ``cp_playback_stop``             Playback stopped                              dbk_cov_ctrl    not yet hit
+   ``cp_playback_start``            Playback started                              dbk_cov_ctrl    no test yet
+   ``cp_playback_bcn``              Played crossing number taken from lane 0      dbk_cov_ctrl    no test yet
+   ``cp_playback_stop``             Playback stopped                              dbk_cov_ctrl    no test yet
    ===============================  ============================================  ==============  ================
 
 4. Top-Level Corner Scenario
@@ -189,6 +194,16 @@ The figures below were measured with the make target named in the first column.
    ===================  ==================================================================
    Target               Result
    ===================  ==================================================================
-   make test            Not yet measured
-   make coverage        Not yet measured
+   make test            Not yet measured in full, see section 6
+   make coverage        Not yet measured in full, see section 6
    ===================  ==================================================================
+
+6. Open Items
+=============
+
+The full ``make test`` and ``make coverage`` runs have not yet been measured.
+The last measured run covered the small top-level model (top-small) and the
+unit tests ctrl, sorter_small and esums_small. The default top-level model,
+and with it the corners scenario, and most unit models were not built in that
+run. The points marked "no test yet" keep ``make coverage`` failing until the
+spy and playback scenarios exist.
