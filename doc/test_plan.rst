@@ -203,7 +203,7 @@ The figures below were measured with the make target named in the first column.
 
 The full ``make test`` and ``make coverage`` runs have not yet been measured.
 The last measured run covered the small top-level model (top-small) and the
-unit tests ctrl, sorter_small and esums_small. The default top-level model,
-and with it the corners scenario, and most unit models were not built in that
-run. The points marked "no test yet" keep ``make coverage`` failing until the
+unit tests ctrl, sorter_small, esums_small, jet_small and tower_cal_small. The
+default top-level model, and with it the corners scenario, and the other unit
+models were not built in that run. The points marked "no test yet" keep ``make coverage`` failing until the
 spy and playback scenarios exist.
