@@ -643,6 +643,7 @@ task automatic test_accuracy();
 endtask
 
 `include "tb_scen_ctrl.svh"
+`include "tb_scen_corner.svh"
 
 // ----------------------------------------------------------------------------
 // Start and end of a run
@@ -754,6 +755,7 @@ initial begin
     "resets": max_cycles = 30000;
     "readout": max_cycles = 60000;
     "accuracy": max_cycles = 120000;
+    "corners": max_cycles = 30000;
     default: begin
       if (!ctrl_test_cycles(test_name, max_cycles)) begin
         fail($sformatf("unknown test %s", test_name));
@@ -776,6 +778,7 @@ initial begin
     "timing":         test_timing();
     "resets":         test_resets();
     "accuracy":       test_accuracy();
+    "corners":        test_corners();
     default:          run_ctrl_test(test_name);
   endcase
   finish_test();

@@ -11,7 +11,7 @@ TOP_SOURCES    := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) \
 
 TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log tb.log sim.log
 TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small \
-                  ctrl_states ctrl_flywheel ctrl_resets spy playback
+                  ctrl_states ctrl_flywheel ctrl_resets spy playback corners
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
