@@ -12,7 +12,7 @@ bind dbk_top dbk_cov_data u_cov_data (
     .eg_fire_i       (u_egamma.fire),
     .eg_group_i      (u_egamma.current_group_q),
     .eg_window_i     (u_egamma.window),
-    .eg_threshold_i  (u_egamma.active_q.seed_threshold),
+    .eg_threshold_i  (u_egamma.active_cfg.seed_threshold),
     .eg_seed_valid_i (u_egamma.win_valid_q),
     .eg_seed_i       (u_egamma.win_seed_q),
     .eg_valid_i      (eg_valid),
