@@ -85,7 +85,8 @@ regmap-check:
 # ----------------------------------------------------------------------------
 # Aggregate targets
 # ----------------------------------------------------------------------------
-TEST_TARGETS := $(TOP_TESTS) $(addprefix unit-,$(UNIT_TESTS)) regmap-check
+TEST_TARGETS := $(TOP_TESTS) $(addprefix sweep-top-,$(SWEEP_BUILDS)) \
+                $(addprefix unit-,$(UNIT_TESTS)) regmap-check
 
 models: $(TOP_MODELS) $(UNIT_MODELS)
 
@@ -102,8 +103,9 @@ list-models:
 lint:
 	bash scripts/lint.sh
 
+# Default, small and every swept build, side by side
 elab:
-	bash scripts/elab.sh default && bash scripts/elab.sh small
+	printf '%s\n' default small $(SWEEP_BUILDS) | xargs -P $(JOBS) -I{} bash scripts/elab.sh {}
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -1,31 +1,46 @@
 #!/usr/bin/env bash
 # ============================================================================
-# lint.sh : Verilator and slang lint of every shipped build
+# lint.sh : Verilator and slang lint of every build
 # ============================================================================
-set -euo pipefail
+set -uo pipefail
 cd "$(dirname "$0")/.."
 
 source scripts/builds.sh
 
-# Builds named on the command line, or every shipped build
+# Builds named on the command line, or every shipped and swept build
 if [ $# -gt 0 ]; then
   selected=("$@")
 else
-  selected=("${BUILDS[@]}")
+  selected=("${BUILDS[@]}" "${SWEEP_BUILDS[@]}")
 fi
+
+jobs=${JOBS:-$(nproc)}
+logs=build/lint
+mkdir -p "$logs"
+
+lint_one() {
+  local build=$1 defines status=0
+  defines=$(build_defines "$build") || return 1
+  # shellcheck disable=SC2086
+  verilator --lint-only -Wall rtl/lint/waivers.vlt $defines -f rtl/dbk_top.f \
+    --top-module dbk_top > "build/lint/${build}.verilator.log" 2>&1 || status=1
+  # shellcheck disable=SC2086
+  slang --quiet $defines -f rtl/dbk_top.f --top dbk_top \
+    > "build/lint/${build}.slang.log" 2>&1 || status=1
+  echo "$status" > "build/lint/${build}.status"
+}
+export -f lint_one build_defines sweep_defines
+
+rm -f "$logs"/*.status
+printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c 'lint_one "$1"' _ {}
 
 status=0
 for build in "${selected[@]}"; do
-  defines=$(build_defines "$build") || exit 1
-  echo "lint ${build}: verilator -Wall"
-  # shellcheck disable=SC2086
-  if ! verilator --lint-only -Wall rtl/lint/waivers.vlt $defines -f rtl/dbk_top.f \
-      --top-module dbk_top; then
-    status=1
-  fi
-  echo "lint ${build}: slang"
-  # shellcheck disable=SC2086
-  if ! slang --quiet $defines -f rtl/dbk_top.f --top dbk_top; then
+  if [ "$(cat "${logs}/${build}.status" 2> /dev/null)" = "0" ]; then
+    echo "lint ${build}: verilator -Wall and slang clean"
+  else
+    echo "lint ${build}: FAIL"
+    cat "${logs}/${build}.verilator.log" "${logs}/${build}.slang.log" 2> /dev/null | grep -v "^- " | head -30
     status=1
   fi
 done

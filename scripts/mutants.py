@@ -511,12 +511,12 @@ def run_one(row):
     env = dict(os.environ, JOBS="1")
     name = test.removeprefix("unit-")
     build = subprocess.run(
-        ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb", "JOBS=1"],
+        ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb", "JOBS=1", "COVERAGE=0"],
         capture_output=True, text=True, env=env, timeout=1800)
     if build.returncode != 0:
         return row, "build error", message
     result = subprocess.run(
-        ["make", "--no-print-directory", "-C", str(work), test, "JOBS=1"],
+        ["make", "--no-print-directory", "-C", str(work), test, "JOBS=1", "COVERAGE=0"],
         capture_output=True, text=True, env=env, timeout=1800)
     return row, "killed" if result.returncode != 0 else "survived", message
 

@@ -8,6 +8,9 @@ SWEEP_DIR    := $(BUILD)/sweep
 
 sweep_defines = $(shell bash -c 'source scripts/builds.sh && build_defines $(1)')
 
+# make test builds these models with the others and runs one test on each
+$(foreach build,$(SWEEP_BUILDS),$(eval MODEL_sweep-top-$(build) := $(SWEEP_DIR)/$(build)/Vtb_top))
+
 .PHONY: sweep sweep-lint sweep-elab sweep-test $(addprefix sweep-,$(SWEEP_BUILDS)) \
         $(addprefix sweep-lint-,$(SWEEP_BUILDS)) $(addprefix sweep-elab-,$(SWEEP_BUILDS)) \
         $(addprefix sweep-top-,$(SWEEP_BUILDS))
@@ -36,19 +39,21 @@ $(addprefix sweep-elab-,$(SWEEP_BUILDS)): sweep-elab-%:
 # ----------------------------------------------------------------------------
 # Top-level testbench of one build, random smoke test against the model
 # ----------------------------------------------------------------------------
-$(SWEEP_DIR)/%/Vtb_top: $(TOP_SOURCES)
+$(SWEEP_DIR)/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	$(VERILATOR) $(SIM_FLAGS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) \
+	$(VERILATOR) $(SIM_FLAGS) -j $(MODEL_JOBS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) \
 	  --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "compile_seconds $$(( $$(date +%s) - start ))" > $(@D)/compile_time.txt
 
-$(addprefix sweep-top-,$(SWEEP_BUILDS)): sweep-top-%: $(SWEEP_DIR)/%/Vtb_top
+$(addprefix sweep-top-,$(SWEEP_BUILDS)): sweep-top-%: $(if $(RUN_ONLY),,$(SWEEP_DIR)/%/Vtb_top)
+	@test -x $(SWEEP_DIR)/$*/Vtb_top || { echo "model $(SWEEP_DIR)/$*/Vtb_top missing"; exit 1; }
 	@mkdir -p $(SWEEP_DIR)/$*/run
 	@rm -f $(addprefix $(SWEEP_DIR)/$*/run/,$(TOP_LOGS))
 	@start=$$(date +%s); \
 	$(SWEEP_DIR)/$*/Vtb_top $(RUN_FLAGS) +test=$(SWEEP_TEST) +outdir=$(SWEEP_DIR)/$*/run +seed=$(SEED) \
+	  +verilator+coverage+file+$(SWEEP_DIR)/$*/run/coverage.dat \
 	  > $(SWEEP_DIR)/$*/run/sim.log 2>&1; rc=$$?; \
 	echo "run_seconds $$(( $$(date +%s) - start ))" > $(SWEEP_DIR)/$*/run_time.txt; \
 	tail -5 $(SWEEP_DIR)/$*/run/sim.log; \
