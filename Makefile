@@ -13,13 +13,16 @@ COMMON_F   := rtl/common/common.f
 TOP_F      := rtl/dbk_top.f
 
 # Every simulation model is built once with line, branch and user coverage,
-# and make test and make coverage share it.
+# and make test and make coverage share it. The start-up code (coverage
+# point tables of up to 40,000 lines in one function) is compiled without
+# optimization, because gcc spends over 20 minutes on one such file at -O1.
 COVERAGE   ?= 1
 MODEL_JOBS ?= $(if $(filter 1,$(JOBS)),1,2)
 COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique \
-              -CFLAGS -O1 --output-split 20000 $(COV_FLAGS)
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+              --output-split 20000 $(COV_FLAGS)
 RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # A change of the model flags rebuilds every model

@@ -12,7 +12,8 @@ Dubreka-CJT Design Review
 
 The architecture was reviewed against the requirements before design work, and
 a second review of the plan followed. Each finding below is a failing case that
-the reviewers worked through the plan. The table gives its severity, the fix now
+the reviewers worked through the plan. Rows V1 and V2 were found later, by a
+formal proof and by layout. The table gives its severity, the fix now
 in the design or the reason for none, and the make target that covers it. A
 finding marked "not yet covered" has no test or run yet and is also listed under
 known issues in the README.
@@ -35,37 +36,37 @@ known issues in the README.
      - High
      - A physics write made after the last IDLE orbit boundary and before START is never copied, and the run uses the old value.
      - The first boundary in STARTING performs the copy and the next one enters RUNNING. Writes outside IDLE are refused.
-     - unit-ctrl
+     - unit-ctrl, top-ctrl_states
    * - R3
      - High
      - A reset of one clock domain alone leaves the other half of the register bridge handshake in its old state, so the next access completes with stale data or an abandoned write runs later.
      - Both resets are synchronized into both domains and clear the handshake state on both sides.
-     - unit-ctrl, top-resets
+     - unit-ctrl, top-resets, top-ctrl_resets, make formal (bridge, bounded at 40 steps)
    * - R4
      - High
      - One glitch on the crossing strobe shortens two crossing slots, drops a crossing and shifts the crossing counter.
      - The phase counter is a flywheel that moves only after STROBE_CONFIRM strobes at the new phase. The orbit marker is handled the same way.
-     - unit-ctrl, top-timing
+     - unit-ctrl, top-timing, top-ctrl_flywheel, make formal (timing)
    * - R5
      - Medium
      - Playback reads the input spy RAM every cycle, so an APB access to the spy window or arming the input spy during playback corrupts a frame or hangs the bridge.
      - Playback and input-spy capture are exclusive, and conflicting commands and window accesses return PSLVERR at once.
-     - unit-spy
+     - unit-spy, top-spy, top-playback
    * - R6
      - High
      - A running top-16 register needs a five-level merge in one cycle, which fails either the clock or the throughput.
-     - Feed-forward sorter. Each batch is sorted by its own pipelined network, then a pipelined merge tree combines the batches.
-     - unit-sorter, latency check of every crossing in the top tests
+     - Feed-forward sorter. One pruned Batcher odd-even merge network sorts the batches of a crossing in turn, one per cycle, and a pipelined tree of bitonic top-K merges combines them. The tile index is part of the key, so the order is unique.
+     - unit-sorter, unit-sorter_small, make formal (sorter, bounded at 14 steps), latency check of every crossing in the top tests
    * - R7
      - Medium
      - The latency table did not follow the stage rule, and the first output word moved from T0+27 to about T0+31.
      - Table rebuilt from the critical branches with the stage rule. Every crossing's latency is measured against 45.
-     - latency check of every crossing in the top tests (28 cycles)
+     - latency check of every crossing in the top tests (32 cycles at the default build)
    * - R8
      - Medium
      - The cell estimate ignored the flip-flop and mux cost of every written bit in ASAP7.
      - Lane frame buffers moved to register-file macros. The estimate is to be replaced by synthesis figures.
-     - make synth-small and make synth-unit, which show the estimate exceeded (631,630 cells at the small build); make synth of the default build not yet run
+     - make synth, which shows the estimate exceeded (2,662,784 cells at the default build)
    * - R9
      - Low
      - RECIP[1] = 65536 needs 17 bits, and the row sum can exceed 16 bits.
@@ -106,3 +107,13 @@ known issues in the README.
      - The energy used to sort and sum a saturated jet is undefined, so the jet can be sorted first or lost.
      - The finders substitute 0xFFFF after subtraction and before sorting. HT adds the subtracted value and sets its flag.
      - unit-jet, unit-esums, top tests against the reference model
+   * - V1
+     - Medium
+     - An APB reset that asserts after the request toggle of an issued access has reached the core half, but before the core half has sampled the request fields, clears those fields. The core half then runs a read of address 0 with no strobes, and an issued write is lost without an error.
+     - The request fields are left out of the APB reset and hold until the next access is captured.
+     - make formal (bridge_req, bounded at 32 steps)
+   * - V2
+     - Medium
+     - A unit laid out alone with the input delays of the constraint file fails hold on every input path after clock tree synthesis, because the capturing registers sit about 240 ps after the clock port. Hold repair of dbk_spy runs out of buffers (-156.5 ps).
+     - Not yet made. The unit-level minimum input delays must include the clock insertion delay of the neighbouring units.
+     - make pnr-dbk_spy (not yet covered, listed under known issues)

@@ -66,7 +66,7 @@ sequence up to the given number of steps from reset.
                                                 never serves one twice. Each response
                                                 carries the data of its own access, or an
                                                 error after a core reset.
-   bridge_req   dbk_ctrl     bounded, 40 steps  A bus request carries the address and data
+   bridge_req   dbk_ctrl     bounded, 32 steps  A bus request carries the address and data
                                                 of the latest issued access.
    sorter       dbk_sorter   bounded, 14 steps  One list per crossing, ordered by key. Slot
                                                 k holds the candidate of rank k (larger E_T
@@ -188,27 +188,29 @@ fails.
 5. Findings
 ===========
 
-``bridge_req`` finds an APB reset that turns an issued access into a different
+``bridge_req`` found an APB reset that turned an issued access into a different
 one. The access is issued in the APB domain (request toggle flipped) and the
-flip reaches the core half. The APB reset then asserts before the core half
-has sampled the request fields, and clears them. The core half sees the
-flipped toggle while the APB reset indication has not yet reached it, and it
-issues a read of address 0x00000 with no strobes. The counterexample has the
-access issued at step 18, the APB reset at step 24 and the bus request at step
-27. The access in the trace is a read. A write issued in the same window would
-become this read, so it would neither take effect nor be refused, while the
-Dubreka-CJT Interface, section 2.2, expects an issued write to take effect and
-an unissued one to have no effect. The read of 0x00000 itself has no side
-effect in the current register map. Keeping the request fields out of the APB reset, so they hold
-until the next access is captured, would close the window.
+flip reaches the core half. The APB reset then asserted before the core half
+had sampled the request fields, and cleared them. The core half saw the flipped
+toggle while the APB reset indication had not yet reached it, and it issued a
+read of address 0x00000 with no strobes. The counterexample had the access
+issued at step 18, the APB reset at step 24 and the bus request at step 27. A
+write issued in the same window would have become this read, so it would
+neither take effect nor be refused, while the Dubreka-CJT Interface, section
+2.2, expects an issued write to take effect.
+
+The request fields of ``dbk_apb_slave`` are now left out of the APB reset and
+hold until the next access is captured, and ``bridge_req`` passes. Its depth
+is 32 steps, which still holds the window of the counterexample, because the
+proof at 40 steps does not finish within the time limit of the target.
 
 6. Limits
 =========
 
 The proofs leave the following unchecked.
 
-* The bridge proofs are bounded at 40 steps, which is about ten cycles of the
-  slower clock. Progress (every access ends) is checked only in simulation by
+* The bridge proofs are bounded at 40 and 32 steps, which is about ten and
+  eight cycles of the slower clock. Progress (every access ends) is checked only in simulation by
   ``bridge_response_bounded_a``, with a limit of 256 pclk cycles.
 * The sorter proof is bounded, covers the first crossings after reset only and
   limits E_T to three bits. The data registers of the sorter start from

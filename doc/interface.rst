@@ -586,8 +586,7 @@ stops the played words at once, even within a frame. The frame checks stay
 active. The expected crossing number of a crossing in playback is the
 crossing-number field of the frame played on lane 0 in that crossing. It reaches
 the receivers between cycles c + 1 and c + 8 of the crossing whose phase-0 cycle
-is c. The
-crossing labels of section 3.2 are unchanged.
+is c. The crossing labels of section 3.2 are unchanged.
 
 10.4 Access rules
 -----------------

@@ -4,7 +4,8 @@ request
 
 [options]
 mode bmc
-depth 40
+access: depth 40
+request: depth 32
 multiclock on
 
 [engines]
