@@ -163,27 +163,27 @@ candidate and output slot at a time.
 ==========
 
 The results below were measured with ``make formal`` (two proofs in parallel,
-``FORMAL_JOBS = 2``) on a shared machine under load. Each time is the wall time
-of one proof.
+``FORMAL_JOBS = 2``). Each time is the wall time of one proof.
 
 .. table:: Results of make formal
 
    ===========  ======  ========
    Proof        Result  Time (s)
    ===========  ======  ========
-   readout      PASS    203
-   readout_cov  PASS    10
-   timing       PASS    81
-   timing_cov   PASS    4
-   lane_slots   PASS    15
-   bridge       PASS    94
-   bridge_req   FAIL    9
-   sorter       PASS    49
-   sorter_cov   PASS    3
+   readout      PASS    39
+   readout_cov  PASS    3
+   timing       PASS    17
+   timing_cov   PASS    1
+   lane_slots   PASS    3
+   bridge       PASS    25
+   bridge_req   PASS    19
+   sorter       PASS    41
+   sorter_cov   PASS    5
    ===========  ======  ========
 
-The whole run took 254 s of wall time. The target fails while ``bridge_req``
-fails.
+The whole run takes about two minutes of wall time on two jobs. The sorter
+proofs were run on their own after their file list gained the network modules,
+and the other proofs in one ``make formal`` run.
 
 5. Findings
 ===========

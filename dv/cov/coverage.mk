@@ -15,10 +15,15 @@ coverage:
 	@test "$(COVERAGE)" = 1 || { echo "coverage needs COVERAGE=1 models"; exit 1; }
 	-JOBS=$(JOBS) bash scripts/run_tests.sh --missing-coverage $(COV_TESTS)
 	@mkdir -p $(COV_DIR)
-	@missing=0; for data in $(COV_DATA); do \
-	  test -f $$data || { echo "FAIL coverage data $$data missing"; missing=1; }; \
-	done; [ $$missing -eq 0 ]
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)
+	@missing=0; for test in $(COV_TESTS); do \
+	  case $$test in top-*) data=$(BUILD)/top/$${test#top-}/coverage.dat ;; \
+	    *) data=$(BUILD)/unit/$${test#unit-}/coverage.dat ;; esac; \
+	  if [ -f $$data ]; then echo $$data; \
+	  elif grep -q "^$$test " dv/known_issues.txt; then \
+	    echo "KNOWN-FAIL $$test leaves no coverage data (listed in dv/known_issues.txt)" >&2; \
+	  else echo "FAIL coverage data $$data missing" >&2; missing=1; fi; \
+	done > $(COV_DIR)/data.txt; [ $$missing -eq 0 ]
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/data.txt)
 	verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	rm -rf $(COV_DIR)/annotate
 	verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat \

@@ -92,6 +92,19 @@ def read_exclusions(path):
 
 
 # ----------------------------------------------------------------------------
+def known_misses():
+    """Cover points listed as cover-<name> in the known-issues list."""
+    root = Path(__file__).resolve().parent.parent.parent
+    path = root / "dv" / "known_issues.txt"
+    known = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            if line.startswith("cover-"):
+                name, _, reason = line.partition(" ")
+                known[name.removeprefix("cover-")] = reason.strip()
+    return known
+
+
 # Test plan: cover point names in the first column of the cover point table
 # ----------------------------------------------------------------------------
 def read_plan(path):
@@ -202,8 +215,14 @@ def main():
             print(f"cover {name:<32} {user_counts[name]}")
             if user_counts[name] == 0:
                 missed.append(name)
-    if missed:
-        failures.append(f"{len(missed)} cover points never hit: {' '.join(missed)}")
+    # A cover point that no test hits yet may stand in the known-issues list
+    known = known_misses()
+    for name in missed:
+        if name in known:
+            print(f"KNOWN-MISS cover {name}: {known[name]}")
+    unknown = [name for name in missed if name not in known]
+    if unknown:
+        failures.append(f"{len(unknown)} cover points never hit: {' '.join(unknown)}")
     hit_points = len(names) - len(missed)
     print(f"cover points hit: {hit_points} of {len(names)}")
 

@@ -11,7 +11,7 @@ depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -I . --unroll-limit=100000 --top fv_sorter dbk_pkg.sv dbk_sorter.sv fv_sorter.sv
+read_slang -D SYNTHESIS -I . --unroll-limit=100000 --top fv_sorter dbk_pkg.sv dbk_sorter_pkg.sv dbk_sort_net.sv dbk_sorter.sv fv_sorter.sv
 prep -top fv_sorter
 flatten
 setundef -undriven -anyseq
@@ -19,5 +19,7 @@ setundef -undriven -anyseq
 [files]
 ../../rtl/common/dbk_assert.svh
 ../../rtl/common/dbk_pkg.sv
+../../rtl/sorter/dbk_sorter_pkg.sv
+../../rtl/sorter/dbk_sort_net.sv
 ../../rtl/sorter/dbk_sorter.sv
 fv_sorter.sv

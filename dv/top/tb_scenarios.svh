@@ -568,7 +568,7 @@ task automatic test_resets();
   repeat (3) @(posedge pclk_i);
   apb.reset_release();
   reg_expect(ID_ADDR, ID_VALUE);
-  reg_read(OUT_SPY_CONFIG_ADDR, data);
+  reg_access(0, OUT_SPY_CONFIG_ADDR, '0, 4'h0, data, err, 1);
   if (data !== old_value && data !== new_value) begin
     fail($sformatf("abandoned write left OUT_SPY_CONFIG at %08x", data));
   end

@@ -68,11 +68,11 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Latency at most 45 cycles from T0, the same for every crossing | 32 cycles on every crossing of every default-build test (22 at the small build) | `make top-smoke` and every `top-*` |
 | A new crossing every nine cycles, none dropped | Frames nine cycles apart with an unbroken crossing-number sequence over 10,000 crossings | `make top-accuracy` |
 | Readout: no lost accept and no busy at 1 in 40 accepts, at most 8 in 128, 3-crossing windows, sink ready half the cycles | 111 accepts in 4,200 crossings, 0 dropped, `busy_o` never asserted | `make top-readout` |
-| Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | Worst case within the allowance on every crossing | `make top-accuracy` |
+| Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | Worst case 92% of the allowance (Ey = -12 against -11.008 at ET = 78) | `make top-accuracy` |
 | All other outputs bit-exact to the reference model | Every compared frame, event and record equal | every `top-*` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test | `make lint`, `make elab`, `make test` (`sweep-top-*`) |
-| Coverage, at least 90% of RTL lines and branches | COVERAGE_FIGURES | `make coverage` |
+| Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.6% of branches; 49 of the 50 cover points of the test plan hit (`cp_window_wrap` only by the failing `top-corners`) | `make coverage` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, slow corner for setup and fast
 corner for hold, 2778 ps clock) is described in `syn/README.rst`.
@@ -98,7 +98,21 @@ passes the control unit test (`make gate-ctrl`).
 
 ## Known issues
 
-KNOWN_ISSUES
+- `top-corners` fails: the CRC error counter of the relocked lane reads 0 after the CRC faults that drop its lock. It is not yet known whether the testbench's fault injection or the lane counters are at fault. The test stays in the suite and is listed in `dv/known_issues.txt`, and its cover point of readout windows across the 512-row wrap (`cp_window_wrap`) is not hit by any passing test.
+- `make synth` fails on hold only: -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. No RTL fix is planned, because hold repair in layout is expected to fix it, but no layout of the lane receiver has been run to show it. Setup is met with +337.0 ps.
+- `make synth-small` was not run again after the lane CRC, crossing tag, sorter and register-block changes, so `syn/README.rst` gives no current small-build figures.
+- The default build is 2,662,784 cells before layout (`make synth`), about twice the architecture's estimate. `dbk_tower_cal` is 1,172,012 of them, most in the calibration table's register block (one load mux per bit of the shadow and active copies). Merging the byte strobes once and decoding one entry made that block larger (158,239 against 149,266 cells at the small build, `make synth-unit SYN_CONFIG=small UNIT=dbk_tower_cal`), so the per-entry write path was kept. A clock-gate wrapper would remove most of the muxes and is not yet built.
+- `make pnr` fails. Only `dbk_ctrl`, `dbk_tower_cal_layer` and the jet sorter have a complete layout. `dbk_spy` stopped in clock tree synthesis, because hold repair of its input paths ran out of buffers (-156.5 ps). The minimum input delays of the constraint file do not include the clock insertion delay of the neighbouring units (design review V2), and `dbk_tower_stream` and `dbk_out_fmt` are expected to fail the same way. `dbk_tower_stream` did not fit its ports at 45% utilization and was not run again at 6%. `dbk_readout` was stopped during macro placement for lack of time. `dbk_out_fmt`, `dbk_pileup`, `dbk_esums`, the cluster sorter, `dbk_lane_rx`, `dbk_jet_seed` and `dbk_jet_sum` were not started. `dbk_egamma` has no sub-block modules and the calibration has no lane-slice module, so neither can be laid out in parts. The laid-out blocks were made from the RTL before the lane CRC, sorter and register-block changes of this release, except the jet sorter.
+- `make gate-top` did not complete: Yosys was stopped when the machine ran out of memory while it flattened the 631,657-cell small-build netlist beside other jobs. The Yosys-then-Verilator route is shown only on the routed `dbk_ctrl` netlist (`make gate-ctrl`). Both gate-level checks run at zero delay without SDF.
+- The first output word leaves 32 cycles after T0, one cycle past the architecture's budget row (T0+31), because the formatter needs its results three cycles before word 0. The jet sorter finishes at T0+27 against a budget of T0+26. Both are within the 45-cycle limit.
+- The bridge proofs are bounded (40 and 32 steps), and that every access ends is checked only in simulation. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved (`doc/formal.rst`).
+- Of the 30 drawn mutants (deliberate test bugs, `dv/mutants/mutants.tsv`), MUTANT_FIGURES Row 10 is waived as equivalent. Row 5 survives: it is equivalent up to a rotation of a lane's four frame slots, which the register-matching proof cannot show. The proofs start registers that have no reset at 0 in both copies and run the calibration and spy at the small build (`dv/mutants/README.rst`).
+- Toggle coverage is not collected. The halo-maximum cover point of the e/gamma finder covers only the halo rows above and below the core, and there is no halo-maximum point for jets.
+- Spy and playback are tested at the top level on the small build only. For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Playback across a core reset and a capture over an input spy written by APB are not tested.
+- The specification leaves some spy details open: what the input spy holds for a failed lane, whether arming a spy clears its triggered bit in SPY_STATUS, and whether an accept outside RUNNING triggers a spy. The tests check none of these.
+- Writes to HT_THRESHOLD, COS and SIN return PRDATA 0. The specification does not define PRDATA for writes.
+- `make test` builds about 22 Verilator models. Each top-level model spends about eight minutes in one compile of the testbench's main process, so CI takes CI_TIME on this eight-core machine, and a two-core machine would take about three times as long.
+- A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
 ## Documents
 
