@@ -106,7 +106,7 @@ passes the control unit test (`make gate-ctrl`).
 - `make gate-top` did not complete: Yosys was stopped when the machine ran out of memory while it flattened the 631,657-cell small-build netlist beside other jobs. The Yosys-then-Verilator route is shown only on the routed `dbk_ctrl` netlist (`make gate-ctrl`). Both gate-level checks run at zero delay without SDF.
 - The first output word leaves 32 cycles after T0, one cycle past the architecture's budget row (T0+31), because the formatter needs its results three cycles before word 0. The jet sorter finishes at T0+27 against a budget of T0+26. Both are within the 45-cycle limit.
 - The bridge proofs are bounded (40 and 32 steps), and that every access ends is checked only in simulation. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved (`doc/formal.rst`).
-- Of the 30 drawn mutants (deliberate test bugs, `dv/mutants/mutants.tsv`), MUTANT_FIGURES Row 10 is waived as equivalent. Row 5 survives: it is equivalent up to a rotation of a lane's four frame slots, which the register-matching proof cannot show. The proofs start registers that have no reset at 0 in both copies and run the calibration and spy at the small build (`dv/mutants/README.rst`).
+- Of the 30 drawn mutants (deliberate test bugs, `dv/mutants/mutants.tsv`), 20 are caught by tests or a property check and 7 are proved equivalent by k-induction in `make mutants`. Rows 10 and 31 are waived as equivalent (row 31 changes a latency function at an argument that no call uses). Row 5 survives: it is equivalent up to a rotation of a lane's four frame slots, which the register-matching proof cannot show. The proofs start registers that have no reset at 0 in both copies and run the calibration and spy at the small build (`dv/mutants/README.rst`).
 - Toggle coverage is not collected. The halo-maximum cover point of the e/gamma finder covers only the halo rows above and below the core, and there is no halo-maximum point for jets.
 - Spy and playback are tested at the top level on the small build only. For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Playback across a core reset and a capture over an input spy written by APB are not tested.
 - The specification leaves some spy details open: what the input spy holds for a failed lane, whether arming a spy clears its triggered bit in SPY_STATUS, and whether an accept outside RUNNING triggers a spy. The tests check none of these.
