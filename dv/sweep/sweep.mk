@@ -6,6 +6,10 @@ SWEEP_BUILDS := $(shell bash -c 'source scripts/builds.sh && echo $${SWEEP_BUILD
 SWEEP_TEST   := small
 SWEEP_DIR    := $(BUILD)/sweep
 
+# Each swept model runs one short test, so it is built without optimization:
+# the testbench's main process alone takes gcc about eight minutes at -O1.
+SWEEP_OPT    := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
 sweep_defines = $(shell bash -c 'source scripts/builds.sh && build_defines $(1)')
 
 # make test builds these models with the others and runs one test on each
@@ -42,7 +46,7 @@ $(addprefix sweep-elab-,$(SWEEP_BUILDS)): sweep-elab-%:
 $(SWEEP_DIR)/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	$(VERILATOR) $(SIM_FLAGS) -j $(MODEL_JOBS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) \
+	$(VERILATOR) $(SIM_FLAGS) $(SWEEP_OPT) -j $(MODEL_JOBS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) \
 	  --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "compile_seconds $$(( $$(date +%s) - start ))" > $(@D)/compile_time.txt

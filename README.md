@@ -111,7 +111,7 @@ passes the control unit test (`make gate-ctrl`).
 - Spy and playback are tested at the top level on the small build only. For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Playback across a core reset and a capture over an input spy written by APB are not tested.
 - The specification leaves some spy details open: what the input spy holds for a failed lane, whether arming a spy clears its triggered bit in SPY_STATUS, and whether an accept outside RUNNING triggers a spy. The tests check none of these.
 - Writes to HT_THRESHOLD, COS and SIN return PRDATA 0. The specification does not define PRDATA for writes.
-- `make test` builds about 22 Verilator models. Each top-level model spends about eight minutes in one compile of the testbench's main process, so CI takes CI_TIME on this eight-core machine, and a two-core machine would take about three times as long.
+- CI is slower than its half-hour aim. `make test` builds 22 Verilator models, and the default top-level model spends 15 to 25 minutes in one gcc run on the testbench's main process, which Verilator emits as one function of 160,000 lines. A measured run of the CI steps on this eight-core machine took about 50 minutes and about three CPU-hours, so a two-core machine would need about 90 minutes. The swept models are built without optimization for this reason.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
 ## Documents
