@@ -203,7 +203,8 @@ class Checker:
             observed = seen.get(frame_cycle)
             if observed is None:
                 end = self.logs.end_cycle if self.logs.end_known else self.logs.end_cycle - 9
-                if frame_cycle + 8 <= min(end, epoch.stop - 1):
+                # The run ends before it samples the edge of end_cycle
+                if frame_cycle + 8 < min(end, epoch.stop):
                     self.case(crossing, "output frame", f"at cycle {frame_cycle}", "missing")
                 independent.windows(crossing, result, None)
                 continue
