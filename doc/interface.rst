@@ -567,6 +567,17 @@ input spy is three to four crossings after the crossing of the accept's data,
 so IN_POST must be at least 4 to keep the accepted crossing. A lane-failure or
 BCN trigger counts for its own crossing.
 
+Arming a spy sets its armed bit and clears its triggered bit in SPY_STATUS.
+Only an accept that is taken (section 9.1) can trigger a spy, so an accept
+outside RUNNING triggers neither spy.
+
+The input spy records the words that the aligner delivers, also for a lane
+that fails the crossing. For a lane whose frame of that crossing arrived with a
+CRC error, these are the words of that frame as they were received. For a lane
+that is disabled or unlocked, or that holds no complete frame of the expected
+crossing, the recorded words are undefined. The failed-lane mask is not
+recorded.
+
 10.2 Output spy
 ---------------
 
@@ -607,6 +618,8 @@ are ignored. Writes honour PSTRB, bytes with a clear strobe keep their value,
 and range checks apply to the resulting value. Unused bits read as 0 and are
 ignored on write. Reads of a physics register return the written (shadow)
 value. Reads of the write-only registers CONTROL and SPY_CONTROL return 0.
+PRDATA is 0 on every write, whether or not it returns PSLVERR, and on every
+read that returns PSLVERR.
 
 PSLVERR is returned, and nothing is changed, for:
 
