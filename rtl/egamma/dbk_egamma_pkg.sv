@@ -31,6 +31,9 @@ package dbk_egamma_pkg;
   // Group whose rows complete the windows of core group 0
   localparam int EG_FIRST_GROUP = FIRST_CORE_GROUP + 1;
 
+  // Last cluster batch, cycles after the first row group of the stream
+  localparam int EG_LAST_BATCH_DELAY = CORE_GROUPS + 7;
+
   // --------------------------------------------------------------------------
   // Per-column quantities of one array row, core columns only
   // --------------------------------------------------------------------------

@@ -56,6 +56,9 @@ package dbk_jet_pkg;
   localparam int SUM_TAP           = SEED_STAGES - SUM_STAGES;
   localparam int TOTAL_TAPS        = SUM_TAP + FRAME_GROUPS;
   localparam int JET_STAGES        = SEED_STAGES + 2;
+
+  // Last jet batch, cycles after the first row group of the stream
+  localparam int JET_LAST_BATCH_DELAY = CORE_GROUPS + 10;
   // verilog_format: on
 
   // --------------------------------------------------------------------------

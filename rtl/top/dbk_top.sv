@@ -51,15 +51,14 @@ module dbk_top
   // --------------------------------------------------------------------------
   // Fixed formatter start, cycles after group 0 of the row-group stream
   // --------------------------------------------------------------------------
-  // The last cluster batch leaves the finder CORE_GROUPS + 7 cycles after
-  // rows_first, the last jet batch CORE_GROUPS + 10 and the sums NUM_GROUPS + 11.
-  // The formatter takes the latest of the three results 3 cycles before word 0.
+  // The sums are complete NUM_GROUPS + 11 cycles after rows_first. The
+  // formatter takes the latest of the three results 3 cycles before word 0.
   localparam int OUT_START_DELAY = 3 + dbk_sorter_pkg::max_int(
       dbk_sorter_pkg::max_int(
-          CORE_GROUPS + 7 + dbk_sorter_pkg::sorter_latency(
+          dbk_egamma_pkg::EG_LAST_BATCH_DELAY + dbk_sorter_pkg::sorter_latency(
               EG_BATCH, CORE_GROUPS, NUM_OBJECTS
           ),
-          CORE_GROUPS + 10 + dbk_sorter_pkg::sorter_latency(
+          dbk_jet_pkg::JET_LAST_BATCH_DELAY + dbk_sorter_pkg::sorter_latency(
               JET_BATCH, CORE_GROUPS, NUM_OBJECTS)
       ),
       NUM_GROUPS + 11
