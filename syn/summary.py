@@ -11,6 +11,12 @@ CORNERS = ("slow", "fast")
 MACROS = ("fakeram7_256x256", "fakeram7_64x256", "fakeregfile_64x64")
 SEQ_PREFIXES = ("DFF", "DHL", "DLL")
 
+# Pre-layout setup slack at the slow corner must leave a fifth of the 2778 ps
+# period for wires. Hold is only reported, because it is closed after clock
+# tree synthesis and signed off in layout.
+PERIOD_PS = 2778.0
+SLOW_SETUP_MARGIN_PS = 0.2 * PERIOD_PS
+
 
 def fail(message):
     print(f"synth: FAILED, {message}")
@@ -152,8 +158,14 @@ def report_timing(sta_dir, label, out):
             out(f"{label} {corner:5s} {name:5s} worst slack {wns:8.1f} ps")
             for text in timing[f"{check}_path"][:3]:
                 out(f"      {text}")
-            if wns < 0:
-                problems.append(f"negative {name} slack at the {corner} corner in {label}")
+            if check == "min":
+                if wns < 0:
+                    out("      hold not met before layout, signed off by make pnr")
+                continue
+            floor = SLOW_SETUP_MARGIN_PS if corner == "slow" else 0.0
+            if wns < floor:
+                problems.append(f"setup slack {wns:.1f} ps below {floor:.1f} ps at the "
+                                f"{corner} corner in {label}")
     return problems
 
 
@@ -256,7 +268,8 @@ def main():
         "\n".join(lines) + "\n")
     if problems:
         fail(", ".join(problems))
-    print("synth: PASSED, no negative setup or hold slack")
+    print(f"synth: PASSED, setup slack at least {SLOW_SETUP_MARGIN_PS:.1f} ps (slow) and 0 ps (fast), "
+          "hold reported only")
 
 
 if __name__ == "__main__":
