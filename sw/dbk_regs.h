@@ -10,9 +10,13 @@
  * -------------------------------------------------------------------------- */
 #define DBK_ADDR_W                    20
 #define DBK_CTRL_BASE                 0x00000u
+#define DBK_CTRL_END                  0x000FFu
 #define DBK_RO_BASE                   0x00100u
+#define DBK_RO_END                    0x001FFu
 #define DBK_SPY_BASE                  0x00200u
+#define DBK_SPY_END                   0x002FFu
 #define DBK_LANE_BASE                 0x00800u
+#define DBK_LANE_END                  0x00FFFu
 #define DBK_LANE_STRIDE               0x00020u
 #define DBK_PHYS_BASE                 0x01000u
 #define DBK_PHYS_END                  0x01FFFu
@@ -26,6 +30,24 @@
 #define DBK_OUT_SPY_BASE              0x60000u
 #define DBK_OUT_SPY_END               0x63FFFu
 #define DBK_OUT_SPY_STRIDE            0x00020u
+
+/* --------------------------------------------------------------------------
+ * Physics scalar groups, one per unit
+ * -------------------------------------------------------------------------- */
+#define DBK_CTRL_PHYS_BASE            0x01000u
+#define DBK_CTRL_PHYS_END             0x0103Fu
+#define DBK_LINK_PHYS_BASE            0x01040u
+#define DBK_LINK_PHYS_END             0x0107Fu
+#define DBK_EG_PHYS_BASE              0x01080u
+#define DBK_EG_PHYS_END               0x010BFu
+#define DBK_JET_PHYS_BASE             0x010C0u
+#define DBK_JET_PHYS_END              0x010FFu
+#define DBK_PU_PHYS_BASE              0x01100u
+#define DBK_PU_PHYS_END               0x0113Fu
+#define DBK_ESUMS_PHYS_BASE           0x01140u
+#define DBK_ESUMS_PHYS_END            0x0117Fu
+#define DBK_RO_PHYS_BASE              0x01180u
+#define DBK_RO_PHYS_END               0x011BFu
 
 /* --------------------------------------------------------------------------
  * Control and status

@@ -12,9 +12,13 @@ package dbk_reg_pkg;
   // --------------------------------------------------------------------------
   // verilog_format: off
   localparam addr_t CTRL_BASE      = 20'h00000;
+  localparam addr_t CTRL_END       = 20'h000FF;
   localparam addr_t RO_BASE        = 20'h00100;
+  localparam addr_t RO_END         = 20'h001FF;
   localparam addr_t SPY_BASE       = 20'h00200;
+  localparam addr_t SPY_END        = 20'h002FF;
   localparam addr_t LANE_BASE      = 20'h00800;
+  localparam addr_t LANE_END       = 20'h00FFF;
   localparam addr_t LANE_STRIDE    = 20'h00020;
   localparam addr_t PHYS_BASE      = 20'h01000;
   localparam addr_t PHYS_END       = 20'h01FFF;
@@ -28,6 +32,26 @@ package dbk_reg_pkg;
   localparam addr_t OUT_SPY_BASE   = 20'h60000;
   localparam addr_t OUT_SPY_END    = 20'h63FFF;
   localparam addr_t OUT_SPY_STRIDE = 20'h00020;
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Physics scalar groups, one per unit
+  // --------------------------------------------------------------------------
+  // verilog_format: off
+  localparam addr_t CTRL_PHYS_BASE  = 20'h01000;
+  localparam addr_t CTRL_PHYS_END   = 20'h0103F;
+  localparam addr_t LINK_PHYS_BASE  = 20'h01040;
+  localparam addr_t LINK_PHYS_END   = 20'h0107F;
+  localparam addr_t EG_PHYS_BASE    = 20'h01080;
+  localparam addr_t EG_PHYS_END     = 20'h010BF;
+  localparam addr_t JET_PHYS_BASE   = 20'h010C0;
+  localparam addr_t JET_PHYS_END    = 20'h010FF;
+  localparam addr_t PU_PHYS_BASE    = 20'h01100;
+  localparam addr_t PU_PHYS_END     = 20'h0113F;
+  localparam addr_t ESUMS_PHYS_BASE = 20'h01140;
+  localparam addr_t ESUMS_PHYS_END  = 20'h0117F;
+  localparam addr_t RO_PHYS_BASE    = 20'h01180;
+  localparam addr_t RO_PHYS_END     = 20'h011BF;
   // verilog_format: on
 
   // --------------------------------------------------------------------------

@@ -38,9 +38,6 @@ module dbk_ctrl_regs
 
   `include "dbk_assert.svh"
 
-  localparam addr_t CTRL_END = 20'h000FF;
-  localparam addr_t PHYS_CTRL_END = 20'h0103F;
-
   // --------------------------------------------------------------------------
   // Decode and write merge
   // --------------------------------------------------------------------------
@@ -66,7 +63,7 @@ module dbk_ctrl_regs
 
   assign hit = reg_req_i.valid
       && ((reg_req_i.addr <= CTRL_END)
-       || (reg_req_i.addr >= PHYS_BASE && reg_req_i.addr <= PHYS_CTRL_END));
+       || (reg_req_i.addr >= CTRL_PHYS_BASE && reg_req_i.addr <= CTRL_PHYS_END));
 
   assign strb_mask = expand_strobe(reg_req_i.strb);
 

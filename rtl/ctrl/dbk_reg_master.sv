@@ -32,13 +32,6 @@ module dbk_reg_master
 
   localparam int FOLLOW_W = $clog2(FOLLOW_CYCLES + 1);
 
-  // --------------------------------------------------------------------------
-  // Mapped address ranges
-  // --------------------------------------------------------------------------
-  localparam addr_t LOW_REGS_END = 20'h002FF;
-  localparam addr_t MID_REGS_BASE = LANE_BASE;
-  localparam addr_t MID_REGS_END = 20'h011BF;
-
   typedef enum logic [1:0] {
     MST_IDLE,
     MST_DECODE,
@@ -96,8 +89,8 @@ module dbk_reg_master
   // Address decode
   // --------------------------------------------------------------------------
   always_comb begin
-    mapped = (bus_q.addr <= LOW_REGS_END)
-        || (bus_q.addr >= MID_REGS_BASE && bus_q.addr <= MID_REGS_END)
+    mapped = (bus_q.addr <= SPY_END)
+        || (bus_q.addr >= LANE_BASE && bus_q.addr <= RO_PHYS_END)
         || (bus_q.addr >= CAL_BASE && bus_q.addr <= CAL_END)
         || (bus_q.addr >= TRIG_BASE && bus_q.addr <= TRIG_END)
         || (bus_q.addr >= IN_SPY_BASE && bus_q.addr <= IN_SPY_END)

@@ -22,10 +22,9 @@ module dbk_esums_regs
   // Field list
   // --------------------------------------------------------------------------
   // verilog_format: off
-  localparam int    NUM_FIELDS   = 1 + 2 * CORE_PHI;
-  localparam int    TRIG_STRIDE  = 8;
-  localparam int    SIN_OFFSET   = 4;
-  localparam addr_t HT_RANGE_END = HT_THRESHOLD_ADDR + 20'h3F;
+  localparam int NUM_FIELDS  = 1 + 2 * CORE_PHI;
+  localparam int TRIG_STRIDE = 8;
+  localparam int SIN_OFFSET  = 4;
   // verilog_format: on
 
   typedef struct packed {
@@ -63,7 +62,7 @@ module dbk_esums_regs
 
   localparam reg_field_t [NUM_FIELDS-1:0] FIELDS = esums_fields();
   localparam reg_range_t [1:0] RANGES = '{
-      '{first: HT_THRESHOLD_ADDR, last: HT_RANGE_END},
+      '{first: ESUMS_PHYS_BASE, last: ESUMS_PHYS_END},
       '{first: TRIG_BASE, last: TRIG_END}
   };
 
@@ -96,6 +95,6 @@ module dbk_esums_regs
   // --------------------------------------------------------------------------
   `DBK_ASSERT(response_in_range_a,
               reg_rsp_o.ready |-> $past(reg_req_i.addr, 2)
-              inside {[HT_THRESHOLD_ADDR : HT_RANGE_END], [TRIG_BASE : TRIG_END]}, clk_i, rst_ni)
+              inside {[ESUMS_PHYS_BASE : ESUMS_PHYS_END], [TRIG_BASE : TRIG_END]}, clk_i, rst_ni)
 
 endmodule

@@ -27,18 +27,15 @@ module dbk_link_rx_regs
   // Address decode
   // ==========================================================================
   // verilog_format: off
-  localparam addr_t LANE_END       = 20'h00FFF;
-  localparam addr_t LINK_PHYS_BASE = ALIGN_LATENCY_ADDR;
-  localparam addr_t LINK_PHYS_END  = 20'h0107F;
-  localparam int    BYTE_OFS_W     = $clog2(REG_STRB_W);
-  localparam int    LANE_OFS_W     = $clog2(int'(LANE_STRIDE));
-  localparam int    LANE_SEL_W     = $clog2(int'(LANE_END) - int'(LANE_BASE) + 1) - LANE_OFS_W;
-  localparam int    WORD_SEL_W     = LANE_OFS_W - BYTE_OFS_W;
-  localparam int    PHYS_SEL_W     = $clog2(int'(LINK_PHYS_END) - int'(LINK_PHYS_BASE) + 1) - BYTE_OFS_W;
-  localparam int    LANE_IDX_W     = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
-  localparam int    LANE_REGS      = 6;
-  localparam int    ENABLE0_LANES  = (NUM_LANES < REG_DATA_W) ? NUM_LANES : REG_DATA_W;
-  localparam int    ENABLE1_LANES  = NUM_LANES - ENABLE0_LANES;
+  localparam int BYTE_OFS_W    = $clog2(REG_STRB_W);
+  localparam int LANE_OFS_W    = $clog2(int'(LANE_STRIDE));
+  localparam int LANE_SEL_W    = $clog2(int'(LANE_END) - int'(LANE_BASE) + 1) - LANE_OFS_W;
+  localparam int WORD_SEL_W    = LANE_OFS_W - BYTE_OFS_W;
+  localparam int PHYS_SEL_W    = $clog2(int'(LINK_PHYS_END) - int'(LINK_PHYS_BASE) + 1) - BYTE_OFS_W;
+  localparam int LANE_IDX_W    = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam int LANE_REGS     = 6;
+  localparam int ENABLE0_LANES = (NUM_LANES < REG_DATA_W) ? NUM_LANES : REG_DATA_W;
+  localparam int ENABLE1_LANES = NUM_LANES - ENABLE0_LANES;
   // verilog_format: on
 
   // Word offsets from the first link physics register

@@ -31,19 +31,16 @@ module dbk_readout_regs
   // Decode
   // --------------------------------------------------------------------------
   // verilog_format: off
-  localparam addr_t STATUS_RANGE_END   = 20'h001FF;
-  localparam addr_t PHYSICS_RANGE_BASE = L1_LATENCY_ADDR;
-  localparam addr_t PHYSICS_RANGE_END  = 20'h011BF;
-  localparam int BUSY_BIT              = 5;
-  localparam int WINDOW_FIELD_W        = 2 * WINDOW_W;
+  localparam int BUSY_BIT       = 5;
+  localparam int WINDOW_FIELD_W = 2 * WINDOW_W;
   // verilog_format: on
 
   addr_t addr;
   logic  in_range;
 
   assign addr = {reg_req_i.addr[REG_ADDR_W-1:2], 2'b00};
-  assign in_range = ((addr >= RO_BASE) && (addr <= STATUS_RANGE_END)) ||
-                    ((addr >= PHYSICS_RANGE_BASE) && (addr <= PHYSICS_RANGE_END));
+  assign in_range = ((addr >= RO_BASE) && (addr <= RO_END)) ||
+                    ((addr >= RO_PHYS_BASE) && (addr <= RO_PHYS_END));
 
   // --------------------------------------------------------------------------
   // Shadow and active registers

@@ -69,8 +69,6 @@ module dbk_spy
   localparam int OUT_ROW_LSB = 5;
   localparam int BUS_WORD_LSB = 2;
 
-  localparam addr_t SPY_END = 20'h002FF;
-
   // Register fields
   // verilog_format: off
   localparam int PLAYBACK_ENABLE_BIT      = 0;
