@@ -51,18 +51,20 @@ module dbk_readout_regs
   logic [WINDOW_FIELD_W-1:0] window_active_q;
   logic [         SEQ_W-1:0] l1_merged;
   logic [WINDOW_FIELD_W-1:0] window_merged;
+  logic [    REG_DATA_W-1:0] strobe_mask;
   logic                      l1_legal;
   logic                      window_legal;
 
   function automatic logic [REG_DATA_W-1:0] merge(input logic [REG_DATA_W-1:0] old,
                                                   input logic [REG_DATA_W-1:0] data,
-                                                  input logic [REG_STRB_W-1:0] strb);
-    return (old & ~expand_strobe(strb)) | (data & expand_strobe(strb));
+                                                  input logic [REG_DATA_W-1:0] mask);
+    return (old & ~mask) | (data & mask);
   endfunction
 
-  assign l1_merged = SEQ_W'(merge(REG_DATA_W'(l1_shadow_q), reg_req_i.wdata, reg_req_i.strb));
+  assign strobe_mask = expand_strobe(reg_req_i.strb);
+  assign l1_merged = SEQ_W'(merge(REG_DATA_W'(l1_shadow_q), reg_req_i.wdata, strobe_mask));
   assign window_merged = WINDOW_FIELD_W'(merge(
-      REG_DATA_W'(window_shadow_q), reg_req_i.wdata, reg_req_i.strb
+      REG_DATA_W'(window_shadow_q), reg_req_i.wdata, strobe_mask
   ));
 
   assign l1_legal = (l1_merged >= SEQ_W'(L1_LATENCY_MIN)) && (l1_merged <= SEQ_W'(L1_LATENCY_MAX));
