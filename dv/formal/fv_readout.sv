@@ -234,27 +234,42 @@ module fv_readout
   // ==========================================================================
   // Helper invariants for the induction
   // ==========================================================================
+  // Descriptor queue of the serializer
+  logic     [DERAND_IDX_W-1:0] queue_rd;
+  logic     [DERAND_IDX_W-1:0] queue_wr;
+  logic     [DERAND_CNT_W-1:0] queue_count;
+  ro_desc_t                    queue_entry [DERAND_SLOTS];
+
+  assign queue_rd    = u_dut.u_ser.u_queue.rd_ptr_q;
+  assign queue_wr    = u_dut.u_ser.u_queue.wr_ptr_q;
+  assign queue_count = u_dut.u_ser.u_queue.count_q;
+
+  for (genvar e = 0; e < DERAND_SLOTS; e++) begin : g_queue_entry
+    assign queue_entry[e] = ro_desc_t'(u_dut.u_ser.u_queue.mem_q[e]);
+  end
+
   logic [DERAND_IDX_W-1:0] tracked_slot;
   logic [       ORD_W-1:0] tracked_age;
 
   assign tracked_age = pick_q - out_ord_q;
-  assign tracked_slot = u_dut.u_ser.rd_ptr_q + DERAND_IDX_W'(tracked_age) + DERAND_IDX_W'(in_event_q);
+  assign tracked_slot = queue_rd + DERAND_IDX_W'(tracked_age) + DERAND_IDX_W'(in_event_q);
 
   always_comb begin
     if (rst_n) begin
       assert (held_slots_q <= DERAND_CNT_W'(DERAND_SLOTS));
       assert (held_slots_q == waiting_q + DERAND_CNT_W'(in_event_q));
       assert (u_dut.free_q == DERAND_CNT_W'(DERAND_SLOTS) - held_slots_q);
-      assert (held_slots_q == u_dut.u_ser.count_q + DERAND_CNT_W'(u_dut.job_active_q));
-      assert (u_dut.alloc_q == u_dut.u_ser.wr_ptr_q + DERAND_IDX_W'(u_dut.job_active_q));
-      assert (u_dut.u_ser.wr_ptr_q == u_dut.u_ser.rd_ptr_q + DERAND_IDX_W'(u_dut.u_ser.count_q));
+      assert (held_slots_q == queue_count + DERAND_CNT_W'(u_dut.job_active_q));
+      assert (u_dut.alloc_q == queue_wr + DERAND_IDX_W'(u_dut.job_active_q));
+      assert (queue_wr == queue_rd + DERAND_IDX_W'(queue_count));
+      assert (u_dut.u_ser.head_slot_q == queue_rd);
       assert (u_dut.lost_q == lost_q);
       assert ((in_ord_q - out_ord_q) == ORD_W'(waiting_q));
       assert (in_event_q == (u_dut.u_ser.active_q && !(ro_tvalid && (u_dut.u_ser.word_q == '0)
                              && (u_dut.u_ser.word_last_q == REC_WORD_W'(EVENT_HEADER_WORDS - 1)))));
       // Serializer sequencing
       if (u_dut.u_ser.active_q) begin
-        assert (u_dut.u_ser.count_q != '0);
+        assert (queue_count != '0);
       end
       if (u_dut.u_ser.tvalid_q) begin
         assert (u_dut.u_ser.active_q);
@@ -293,10 +308,10 @@ module fv_readout
               + {1'b0, u_dut.u_regs.window_shadow_q[2*WINDOW_W-1:WINDOW_W]} <= 3'd2);
       assert ({1'b0, u_dut.job_pre_q} + {1'b0, u_dut.job_post_q} <= 3'd2 || !u_dut.job_active_q);
       for (int entry = 0; entry < DERAND_SLOTS; entry++) begin
-        if (DERAND_IDX_W'(DERAND_IDX_W'(entry) - u_dut.u_ser.rd_ptr_q) < u_dut.u_ser.count_q
-            || u_dut.u_ser.count_q == DERAND_CNT_W'(DERAND_SLOTS)) begin
-          assert ({1'b0, u_dut.u_ser.desc_mem_q[entry].pre}
-                  + {1'b0, u_dut.u_ser.desc_mem_q[entry].post} <= 3'd2);
+        if (DERAND_IDX_W'(DERAND_IDX_W'(entry) - queue_rd) < queue_count
+            || queue_count == DERAND_CNT_W'(DERAND_SLOTS)) begin
+          assert ({1'b0, queue_entry[entry].pre}
+                  + {1'b0, queue_entry[entry].post} <= 3'd2);
         end
       end
       if (u_dut.job_active_q) begin
@@ -323,7 +338,7 @@ module fv_readout
       assert (acc_valid -> !u_dut.job_active_q);
 
       if (u_dut.job_active_q) begin
-        assert (u_dut.job_slot_q == u_dut.u_ser.wr_ptr_q);
+        assert (u_dut.job_slot_q == queue_wr);
       end
       if (tracked_q) begin
         assert (tracked_age < ORD_W'(waiting_q));
@@ -331,8 +346,8 @@ module fv_readout
           assert (u_dut.job_event_q == tracked_event_q);
           assert (u_dut.job_lost_q == tracked_lost_q);
         end else begin
-          assert (u_dut.u_ser.desc_mem_q[tracked_slot].event_num == tracked_event_q);
-          assert (u_dut.u_ser.desc_mem_q[tracked_slot].lost == tracked_lost_q);
+          assert (queue_entry[tracked_slot].event_num == tracked_event_q);
+          assert (queue_entry[tracked_slot].lost == tracked_lost_q);
         end
       end else begin
         assert (ORD_W'(pick_q - out_ord_q) >= ORD_W'(waiting_q));

@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I . --top fv_readout dbk_pkg.sv dbk_reg_pkg.sv dbk_readout_pkg.sv dbk_readout_regs.sv dbk_readout_ser.sv dbk_readout.sv fv_ram_sp.sv fv_readout.sv
+read_slang -D SYNTHESIS -I . --top fv_readout dbk_pkg.sv dbk_reg_pkg.sv dbk_fifo.sv dbk_readout_pkg.sv dbk_readout_regs.sv dbk_readout_ser.sv dbk_readout.sv fv_ram_sp.sv fv_readout.sv
 prep -top fv_readout
 flatten
 setundef -undriven -anyseq
@@ -21,6 +21,7 @@ setundef -undriven -anyseq
 ../../rtl/common/dbk_assert.svh
 ../../rtl/common/dbk_pkg.sv
 ../../rtl/common/dbk_reg_pkg.sv
+../../rtl/common/dbk_fifo.sv
 ../../rtl/readout/dbk_readout_pkg.sv
 ../../rtl/readout/dbk_readout_regs.sv
 ../../rtl/readout/dbk_readout_ser.sv

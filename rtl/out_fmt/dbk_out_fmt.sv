@@ -53,17 +53,21 @@ module dbk_out_fmt
 
   typedef logic [OBJ_W-1:0] slot_t;
 
+  typedef struct packed {
+    xing_tag_t  tag;
+    lane_mask_t fail;
+  } tag_entry_t;
+
   // --------------------------------------------------------------------------
   // Crossing tags in flight
   // --------------------------------------------------------------------------
   logic       [LOAD_DELAY-1:0] first_pipe_q;
   logic                        load;
-
-  xing_tag_t                   tag_mem_q    [TAG_DEPTH];
-  lane_mask_t                  fail_mem_q   [TAG_DEPTH];
-  logic       [ TAG_PTR_W-1:0] tag_wr_q;
-  logic       [ TAG_PTR_W-1:0] tag_rd_q;
-  logic       [   TAG_PTR_W:0] tag_count_q;
+  tag_entry_t                  load_entry;
+  logic                        tag_empty;
+  logic                        tag_full;
+  logic       [   TAG_PTR_W:0] tag_count;
+  logic                        unused_tag_count;
 
   if (LOAD_DELAY == 1) begin : g_pipe_one
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -85,28 +89,23 @@ module dbk_out_fmt
 
   assign load = first_pipe_q[LOAD_DELAY-1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_wr_q    <= '0;
-      tag_rd_q    <= '0;
-      tag_count_q <= '0;
-    end else begin
-      if (rows_first_i) begin
-        tag_wr_q <= tag_wr_q + 1'b1;
-      end
-      if (load) begin
-        tag_rd_q <= tag_rd_q + 1'b1;
-      end
-      tag_count_q <= tag_count_q + (TAG_PTR_W + 1)'(rows_first_i) - (TAG_PTR_W + 1)'(load);
-    end
-  end
+  dbk_fifo #(
+      .DEPTH(TAG_DEPTH),
+      .WIDTH($bits(tag_entry_t))
+  ) u_tag_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rows_first_i),
+      .data_i ({rows_tag_i, rows_fail_i}),
+      .pop_i  (load),
+      .data_o (load_entry),
+      .empty_o(tag_empty),
+      .full_o (tag_full),
+      .count_o(tag_count)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (rows_first_i) begin
-      tag_mem_q[tag_wr_q]  <= rows_tag_i;
-      fail_mem_q[tag_wr_q] <= rows_fail_i;
-    end
-  end
+  // Fill level unused
+  assign unused_tag_count = ^tag_count;
 
   // --------------------------------------------------------------------------
   // Result capture
@@ -170,7 +169,7 @@ module dbk_out_fmt
   lane_word_t [RECORD_WORDS-1:0] record_q;
   logic                          rec_valid_q;
 
-  assign load_tag = tag_mem_q[tag_rd_q];
+  assign load_tag = load_entry.tag;
 
   always_comb begin
     record_d = '0;
@@ -179,7 +178,7 @@ module dbk_out_fmt
     record_d[0][REC_ORBIT_LSB+:ORBIT_W] = load_tag.orbit;
     record_d[0][REC_SEQ_LSB+:SEQ_W] = load_tag.seq;
 
-    record_d[REC_FAIL_WORD][NUM_LANES-1:0] = fail_mem_q[tag_rd_q];
+    record_d[REC_FAIL_WORD][NUM_LANES-1:0] = load_entry.fail;
 
     record_d[REC_SUM_WORD] = {sums_q.ey, sums_q.ex, sums_q.ht, sums_q.et};
 
@@ -333,14 +332,14 @@ module dbk_out_fmt
   `DBK_ASSERT(sums_in_time_a, load |-> sums_seen_q, clk_i, rst_ni)
 
   // A result belongs to a crossing already in flight
-  `DBK_ASSERT(jet_has_xing_a, jet_sort_valid_i |-> tag_count_q != '0, clk_i, rst_ni)
-  `DBK_ASSERT(eg_has_xing_a, eg_sort_valid_i |-> tag_count_q != '0, clk_i, rst_ni)
-  `DBK_ASSERT(sums_has_xing_a, sums_valid_i |-> tag_count_q != '0, clk_i, rst_ni)
+  `DBK_ASSERT(jet_has_xing_a, jet_sort_valid_i |-> !tag_empty, clk_i, rst_ni)
+  `DBK_ASSERT(eg_has_xing_a, eg_sort_valid_i |-> !tag_empty, clk_i, rst_ni)
+  `DBK_ASSERT(sums_has_xing_a, sums_valid_i |-> !tag_empty, clk_i, rst_ni)
 
-  // Tag queue
-  `DBK_ASSERT(tag_no_overflow_a,
-              rows_first_i && !load |-> tag_count_q < (TAG_PTR_W + 1)'(TAG_DEPTH), clk_i, rst_ni)
-  `DBK_ASSERT(tag_no_underflow_a, load |-> tag_count_q != '0, clk_i, rst_ni)
+  // Tag queue, never full because it holds one crossing more than can be in
+  // flight
+  `DBK_ASSERT(tag_no_overflow_a, rows_first_i |-> !tag_full, clk_i, rst_ni)
+  `DBK_ASSERT(tag_no_underflow_a, load |-> !tag_empty, clk_i, rst_ni)
 
   // Frames never overlap
   `DBK_ASSERT(frame_spacing_a, load |-> !emit_q || crc_word, clk_i, rst_ni)

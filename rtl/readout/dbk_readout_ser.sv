@@ -35,37 +35,39 @@ module dbk_readout_ser
   // --------------------------------------------------------------------------
   // Descriptor queue, one entry per derandomizer slot
   // --------------------------------------------------------------------------
-  ro_desc_t                    desc_mem_q[DERAND_SLOTS];
-  logic     [DERAND_IDX_W-1:0] wr_ptr_q;
-  logic     [DERAND_IDX_W-1:0] rd_ptr_q;
-  logic     [DERAND_CNT_W-1:0] count_q;
   ro_desc_t                    head;
   logic                        pop;
+  logic                        empty;
+  logic                        full;
+  logic     [DERAND_CNT_W-1:0] count;
+  logic     [DERAND_IDX_W-1:0] head_slot_q;
 
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      desc_mem_q[wr_ptr_q] <= push_desc_i;
-    end
-  end
+  dbk_fifo #(
+      .DEPTH(DERAND_SLOTS),
+      .WIDTH($bits(ro_desc_t))
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (push_i),
+      .data_i (push_desc_i),
+      .pop_i  (pop),
+      .data_o (head),
+      .empty_o(empty),
+      .full_o (full),
+      .count_o(count)
+  );
 
+  // Slots are taken in turn, so the head event sits in the slot after the
+  // one popped last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (push_i) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      count_q <= count_q + DERAND_CNT_W'(push_i) - DERAND_CNT_W'(pop);
+      head_slot_q <= '0;
+    end else if (pop) begin
+      head_slot_q <= head_slot_q + 1'b1;
     end
   end
 
-  assign head     = desc_mem_q[rd_ptr_q];
-  assign queued_o = count_q;
+  assign queued_o = count;
 
   // --------------------------------------------------------------------------
   // Event sequencing
@@ -91,13 +93,13 @@ module dbk_readout_ser
   assign handshake   = tvalid_q && ro_tready_i;
   assign segment_end = handshake && (word_q == word_last_q);
   assign pop         = handshake && tlast_q;
-  assign start       = !active_q && (count_q != '0);
+  assign start       = !active_q && !empty;
 
   // The next record is fetched while the last word of the segment is taken
   assign rd_req_o    = active_q && (rec_left_q != '0) && !rd_wait_q && (!tvalid_q || segment_end);
   assign read_issue  = rd_req_o && rd_grant_i;
 
-  assign slot_base   = slot_first_row(rd_ptr_q);
+  assign slot_base   = slot_first_row(head_slot_q);
   assign rd_addr_o   = slot_base + DERAND_ADDR_W'(rec_index_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,9 +194,10 @@ module dbk_readout_ser
   `DBK_ASSERT(tdata_known_a, tvalid_q |-> !$isunknown({tdata_q, tlast_q}), clk_i, rst_ni)
 
   // Queue bounds
-  `DBK_ASSERT(queue_no_overflow_a, push_i |-> count_q < DERAND_CNT_W'(DERAND_SLOTS), clk_i, rst_ni)
-  `DBK_ASSERT(queue_no_underflow_a, pop |-> count_q != '0, clk_i, rst_ni)
-  `DBK_ASSERT(queue_in_slot_order_a, push_i |-> push_slot_i == wr_ptr_q, clk_i, rst_ni)
+  `DBK_ASSERT(queue_no_overflow_a, push_i |-> !full, clk_i, rst_ni)
+  `DBK_ASSERT(queue_no_underflow_a, pop |-> !empty, clk_i, rst_ni)
+  `DBK_ASSERT(queue_in_slot_order_a, push_i |-> push_slot_i == head_slot_q + DERAND_IDX_W'(count),
+              clk_i, rst_ni)
 
   // Sequencing
   `DBK_ASSERT(load_when_idle_a, rd_wait_q |-> !tvalid_q && active_q, clk_i, rst_ni)
