@@ -242,9 +242,10 @@ module fv_bridge
       if (pready && presetn_i) begin
         assert (psel_q && penable_q);
         if (!pslverr) begin
-          assert (prdata == ~pwdata_q);
+          assert (prdata == (pwrite_q ? '0 : ~pwdata_q));
         end else begin
-          assert ((pwdata_q[ID_W] && (prdata == '0)) || core_reset_seen_q);
+          assert (pwdata_q[ID_W] || core_reset_seen_q);
+          assert (prdata == '0);
         end
       end
 `endif

@@ -224,6 +224,8 @@ module dbk_apb_slave
               && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i), pclk_i, prst_ni)
   `DBK_ASSERT(apb_ready_in_access_a, pready_o |-> psel_i && penable_i, pclk_i, prst_ni)
   `DBK_ASSERT(apb_ready_one_cycle_a, pready_o |=> !pready_o, pclk_i, prst_ni)
+  `DBK_ASSERT(apb_no_data_on_write_or_error_a,
+              pready_o && (pwrite_i || pslverr_o) |-> prdata_o == '0, pclk_i, prst_ni)
   `DBK_ASSERT(bridge_ack_only_when_waiting_a,
               !quiet && (ack_q != ack_seen_q) |-> state_q == APB_WAIT, pclk_i, prst_ni)
   `DBK_ASSERT_KNOWN(apb_ready_known_a, pready_o, pclk_i, prst_ni)

@@ -161,7 +161,7 @@ module dbk_reg_master
       MST_WAIT: begin
         if (rsp_q.ready) begin
           error_d = rsp_q.error;
-          rdata_d = rsp_q.error ? '0 : rsp_q.rdata;
+          rdata_d = (rsp_q.error || bus_q.write) ? '0 : rsp_q.rdata;
           state_d = MST_RESPOND;
         end
       end

@@ -15,6 +15,7 @@ module tb_ctrl;
   localparam int PCLK_SLOW_HALF_PS = 3959;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int APB_TIMEOUT = 2000;
+  localparam logic [31:0] STUB_WRITE_RDATA = 32'hA5C3_0F96;
 
   logic clk = 1'b0;
   logic pclk = 1'b0;
@@ -155,6 +156,11 @@ module tb_ctrl;
         end else begin
           stub_pending  <= 1'b0;
           reg_rsp.ready <= 1'b1;
+          // Write responses carry data, as a block may return the old value,
+          // and the bridge must not pass it to PRDATA
+          if (stub_req.write) begin
+            reg_rsp.rdata <= STUB_WRITE_RDATA;
+          end
           if (stub_req.write && stub_req.addr == RO_STATUS_ADDR) begin
             reg_rsp.error <= 1'b1;
           end else if (stub_req.write) begin
@@ -616,6 +622,8 @@ module tb_ctrl;
     apb_xfer(1'b1, addr, data, strb);
     check(last_done && last_err == exp_err, $sformatf(
           "write %05h=%08h: error %0b, expected %0b", addr, data, last_err, exp_err));
+    check(!last_done || last_rdata === '0, $sformatf(
+          "write %05h: PRDATA %08h, expected 0", addr, last_rdata));
   endtask
 
   task automatic apb_read(input logic [19:0] addr, output logic [31:0] data, input bit exp_err = 0);
@@ -624,6 +632,8 @@ module tb_ctrl;
     data = last_rdata;
     check(last_done && last_err == exp_err, $sformatf(
           "read %05h: error %0b, expected %0b", addr, last_err, exp_err));
+    check(!last_done || !last_err || last_rdata === '0, $sformatf(
+          "read %05h refused: PRDATA %08h, expected 0", addr, last_rdata));
   endtask
 
   task automatic apb_expect(input logic [19:0] addr, input logic [31:0] value);
