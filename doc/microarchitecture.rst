@@ -45,7 +45,9 @@ the request. ``error`` and ``rdata`` are valid with ``ready``. A unit drives an
 all-zero response at every other time, and the top ORs the responses of all
 units. ``dbk_ctrl`` rejects unmapped addresses, physics writes outside IDLE and
 accesses during core reset itself and sends no request for them. Range checks
-and read-only checks inside a range are made by the owning unit.
+and read-only checks inside a range are made by the owning unit. ``dbk_ctrl``
+also clears the read data of every write and every refused access, so PRDATA is
+0 for them whatever ``rdata`` the unit returns.
 
 .. table:: Address ranges by unit
 
@@ -62,6 +64,10 @@ and read-only checks inside a range are made by the owning unit.
    dbk_esums         0x01140-0x0117F, 0x04000-0x040FF
    dbk_tower_cal     0x02000-0x03FFF
    ================  =========================================================
+
+The first and last address of every range are constants of the register
+package (for example LINK_PHYS_BASE and LINK_PHYS_END), and the register header
+repeats them for software.
 
 Physics registers keep a shadow and an active copy. The shadow is written by
 the bus and read back. The active copy drives the logic and is loaded from the
@@ -163,7 +169,8 @@ cluster list in the default build and the sums in the small build. This gives
 ===================
 
 ``dbk_out_fmt`` keeps the tag and failed-lane mask of each crossing from
-``rows_first`` in a four-entry queue. A pulse delay line of START_DELAY - 2
+``rows_first`` in a four-entry queue, an instance of the common flip-flop FIFO
+cell ``dbk_fifo``. A pulse delay line of START_DELAY - 2
 cycles marks the load cycle L, in which the captured jet list, cluster list and
 sums are assembled into the 20-word record register. The record register drives
 ``rec_o`` and is read by the word sequencer, which produces words 0 to 7 of all
@@ -201,9 +208,10 @@ Concurrent assertions check the window of every result.
 
 ``dbk_readout`` contains the latency buffer (512 x 1280, single port), a copy
 engine, the derandomizer (48 x 1280, single port, three rows per slot), a
-16-entry descriptor queue, the serializer and its register block. Slots are
-allocated and freed in accept order, so slot s is also entry s of the
-descriptor queue.
+16-entry descriptor queue (``dbk_fifo``), the serializer and its register
+block. Slots are allocated and freed in accept order, so the descriptor at the
+head of the queue always belongs to the slot after the one freed last, and the
+serializer counts that slot itself.
 
 6.2 Accept and copy
 -------------------
