@@ -82,6 +82,10 @@ PROOFS = {
            "wrapper": "strict.sv"},
     "27": {"top": "dbk_spy", "files": ["rtl/spy/spy.f"], "defines": SMALL,
            "wrapper": "strict.sv"},
+    # The copies differ by a rotation of the frame slots, so a miter of its own
+    # relates them instead of matching registers
+    "5": {"miter": "lane_rx_rotation.sv", "module": "dbk_lane_rx",
+          "files": ["rtl/link_rx/link_rx.f"], "depth": 3},
 }
 PROOF_DEPTH = 3
 
@@ -402,6 +406,41 @@ def shim_text(name, ports, mask, extra):
     return "\n".join(lines) + "\n"
 
 
+def sby_verdict(result, folder):
+    status_file = folder / "mutant" / "status"
+    status = status_file.read_text().split() if status_file.exists() else []
+    if result.returncode == 0 and status[:1] == ["PASS"]:
+        return "proved equivalent"
+    if status[:1] == ["FAIL"]:
+        return "proof failed"
+    return "proof undecided"
+
+
+def prove_miter(row, proof, work, folder, env):
+    """The design and the mutated module, renamed, in a miter of the proof."""
+    files, includes = [], []
+    for listing in ["rtl/common/common.f"] + proof["files"]:
+        expand_list(ROOT, listing, files, includes)
+    sources = [ROOT / path for path in files if path not in RAM_WRAPPERS]
+    module = proof["module"]
+    gate = re.sub(rf"^module {module}\b", f"module {module}_gate",
+                  (work / row["file"]).read_text(), count=1, flags=re.M)
+    (folder / "gate.sv").write_text(gate)
+    sources += [folder / "gate.sv", PROOF_DIR / proof["miter"]]
+    headers = [path for include in includes for path in sorted(Path(include).glob("*.svh"))]
+    (folder / "mutant.sby").write_text(
+        f"[options]\nmode prove\ndepth {proof.get('depth', PROOF_DEPTH)}\n\n"
+        "[engines]\nsmtbmc bitwuzla\n\n"
+        "[script]\n"
+        "read_slang -D SYNTHESIS -I . --top miter_top "
+        + " ".join(path.name for path in sources) + "\n"
+        "prep -top miter_top\nflatten\nsetundef -undriven -anyseq\nsetundef -zero -init\n\n"
+        "[files]\n" + "\n".join(str(path) for path in headers + sources) + "\n")
+    result = subprocess.run(["sby", "-f", "mutant.sby"], cwd=folder, capture_output=True,
+                            text=True, env=env, timeout=3600)
+    return sby_verdict(result, folder), folder / "mutant" / "logfile.txt"
+
+
 def prove_row(row, work=None):
     """Returns (verdict, log path)."""
     proof = PROOFS.get(row["id"])
@@ -416,6 +455,8 @@ def prove_row(row, work=None):
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     env = dict(os.environ, TMPDIR="/tmp")
+    if "miter" in proof:
+        return prove_miter(row, proof, work, folder, env)
     sources = []
     for name, root in (("gold", ROOT), ("gate", work)):
         script = folder / f"{name}.ys"
@@ -449,14 +490,7 @@ def prove_row(row, work=None):
         + "\n")
     result = subprocess.run(["sby", "-f", "mutant.sby"], cwd=folder, capture_output=True,
                             text=True, env=env, timeout=3600)
-    log = folder / "mutant" / "logfile.txt"
-    status_file = folder / "mutant" / "status"
-    status = status_file.read_text().split() if status_file.exists() else []
-    if result.returncode == 0 and status[:1] == ["PASS"]:
-        return "proved equivalent", log
-    if status[:1] == ["FAIL"]:
-        return "proof failed", log
-    return "proof undecided", log
+    return sby_verdict(result, folder), folder / "mutant" / "logfile.txt"
 
 
 def prove(args):
