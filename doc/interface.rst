@@ -568,8 +568,9 @@ so IN_POST must be at least 4 to keep the accepted crossing. A lane-failure or
 BCN trigger counts for its own crossing.
 
 Arming a spy sets its armed bit and clears its triggered bit in SPY_STATUS.
-Only an accept that is taken (section 9.1) can trigger a spy, so an accept
-outside RUNNING triggers neither spy.
+An accept triggers a spy only in RUNNING, where it does so whether or not it
+finds a free derandomizer slot (section 9.1). An accept outside RUNNING
+triggers neither spy.
 
 The input spy records the words that the aligner delivers, also for a lane
 that fails the crossing. For a lane whose frame of that crossing arrived with a

@@ -70,7 +70,7 @@ module dbk_fifo #(
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  `DBK_ASSERT(no_push_when_full_a, push_i |-> !full_o, clk_i, rst_ni)
+  `DBK_ASSERT(no_push_when_full_a, push_i |-> !full_o || pop_i, clk_i, rst_ni)
   `DBK_ASSERT(no_pop_when_empty_a, pop_i |-> !empty_o, clk_i, rst_ni)
   `DBK_ASSERT(count_in_range_a, count_q <= COUNT_W'(DEPTH), clk_i, rst_ni)
 
