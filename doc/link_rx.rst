@@ -25,11 +25,17 @@ The unit is made of the modules below.
    ====================  ==========================================================
    Module                Function
    ====================  ==========================================================
-   dbk_link_rx           Playback select, tag ring, decision delay, read sequence
+   dbk_link_rx           Instances and wiring only
+   dbk_link_select       Link or playback words for every lane
    dbk_lane_rx           Framing, CRC, frame buffer, slot selection, lane counters
+   dbk_link_align        Tag ring, decision delay, read sequence, aligned output
    dbk_link_rx_regs      Lane registers, link physics scalars (shadow and active)
    dbk_link_pkg          Receiver states, lane statuses, slot layout
    ====================  ==========================================================
+
+``dbk_link_rx`` holds no logic of its own, because at 36 lanes it is too large
+to be laid out whole. Each of its modules can be laid out alone at the small
+build.
 
 Every lane has its own frame buffer, a ``dbk_ram_1r1w`` of 36 rows by 64 bits
 holding four slots of nine words. Each word of a frame is written to the buffer

@@ -59,110 +59,38 @@ module dbk_link_rx
   );
 
   // ==========================================================================
-  // Crossing tags
+  // Lane inputs
   // ==========================================================================
-  // Tags wait in a ring while their crossing travels down the delay line. A
-  // playback crossing-number pulse belongs to the crossing started in the same
-  // cycle or, failing that, to the one started last.
-  xing_tag_t                 tag_ring_q     [TAG_ENTRIES];
-  logic      [    TAG_W-1:0] expected_ring_q[TAG_ENTRIES];
-  logic      [TAG_IDX_W-1:0] tag_wr_q;
-  logic      [TAG_IDX_W-1:0] pb_idx;
-  logic                      tag_load_q;
-  logic      [TAG_IDX_W-1:0] tag_load_idx_q;
-  logic                      pb_load_q;
-  logic      [TAG_IDX_W-1:0] pb_load_idx_q;
-  logic      [    TAG_W-1:0] pb_load_bcn_q;
+  logic       [NUM_LANES-1:0] lane_valid;
+  lane_word_t [NUM_LANES-1:0] lane_data;
 
-  assign pb_idx = xing_start_i ? tag_wr_q : tag_wr_q - 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_wr_q       <= '0;
-      tag_load_q     <= 1'b0;
-      tag_load_idx_q <= '0;
-      pb_load_q      <= 1'b0;
-      pb_load_idx_q  <= '0;
-      pb_load_bcn_q  <= '0;
-    end else begin
-      if (xing_start_i) begin
-        tag_wr_q <= tag_wr_q + 1'b1;
-      end
-      tag_load_q     <= xing_start_i;
-      tag_load_idx_q <= tag_wr_q;
-      pb_load_q      <= 1'b0;
-      if (pb_active_i && pb_bcn_valid_i) begin
-        pb_load_q     <= 1'b1;
-        pb_load_idx_q <= pb_idx;
-        pb_load_bcn_q <= pb_bcn_i;
-      end
-    end
-  end
-
-  // The ring is written a cycle late, because xing_tag_i is registered at its
-  // source and follows xing_start_i by one cycle. Playback numbers are delayed
-  // with it and win over the tag. An entry is first read ALIGN_LATENCY -
-  // DECISION_LEAD + 1 cycles after its start.
-  always_ff @(posedge clk_i) begin
-    if (tag_load_q) begin
-      tag_ring_q[tag_load_idx_q]      <= xing_tag_i;
-      expected_ring_q[tag_load_idx_q] <= xing_tag_i.bcn[TAG_W-1:0];
-    end
-    if (pb_load_q) begin
-      expected_ring_q[pb_load_idx_q] <= pb_load_bcn_q;
-    end
-  end
-
-  // ==========================================================================
-  // Decision delay
-  // ==========================================================================
-  logic                        delay_valid_q     [DELAY_STAGES];
-  logic        [TAG_IDX_W-1:0] delay_idx_q       [DELAY_STAGES];
-  int unsigned                 tap;
-  logic                        decide_q;
-  logic        [    TAG_W-1:0] decide_expected_q;
-  logic        [TAG_IDX_W-1:0] decide_idx_q;
-
-  assign tap = int'(align_latency) - DECISION_LEAD;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < DELAY_STAGES; s++) begin
-        delay_valid_q[s] <= 1'b0;
-        delay_idx_q[s]   <= '0;
-      end
-      decide_q     <= 1'b0;
-      decide_idx_q <= '0;
-    end else begin
-      delay_valid_q[0] <= xing_start_i;
-      delay_idx_q[0]   <= tag_wr_q;
-      for (int s = 1; s < DELAY_STAGES; s++) begin
-        delay_valid_q[s] <= delay_valid_q[s-1];
-        delay_idx_q[s]   <= delay_idx_q[s-1];
-      end
-      decide_q     <= delay_valid_q[tap];
-      decide_idx_q <= delay_idx_q[tap];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    decide_expected_q <= expected_ring_q[delay_idx_q[tap]];
-  end
+  dbk_link_select u_select (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pb_active_i (pb_active_i),
+      .link_valid_i(link_valid_i),
+      .link_data_i (link_data_i),
+      .pb_valid_i  (pb_valid_i),
+      .pb_data_i   (pb_data_i),
+      .lane_valid_o(lane_valid),
+      .lane_data_o (lane_data)
+  );
 
   // ==========================================================================
   // Lane receivers
   // ==========================================================================
-  logic                        read_active_q;
-  logic       [WORD_IDX_W-1:0] read_word_q;
-  logic       [ TAG_IDX_W-1:0] read_idx_q;
-  lane_mask_t                  lane_fail;
+  // The read controls keep the register names of dbk_link_align.
+  logic                  decide_q;
+  logic [     TAG_W-1:0] decide_expected_q;
+  logic                  read_active_q;
+  logic [WORD_IDX_W-1:0] read_word_q;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     dbk_lane_rx u_lane (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .valid_i    (pb_active_i ? pb_valid_i[l] : link_valid_i[l]),
-        .data_i     (pb_active_i ? pb_data_i[l] : link_data_i[l]),
+        .valid_i    (lane_valid[l]),
+        .data_i     (lane_data[l]),
         .enable_i   (lane_enable[l]),
         .lock_good_i(lock_good),
         .lock_bad_i (lock_bad),
@@ -177,78 +105,35 @@ module dbk_link_rx
         .state_o    (lane_state[l]),
         .counters_o (lane_counters[l])
     );
-
-    assign lane_fail[l] = (lane_status[l] != STATUS_GOOD);
   end
 
   // ==========================================================================
-  // Read sequence
+  // Alignment and readout
   // ==========================================================================
-  // A decision that arrives before the previous read has finished restarts the
-  // sequence. This happens only when the crossing phase or ALIGN_LATENCY moves.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_active_q <= 1'b0;
-      read_word_q   <= '0;
-      read_idx_q    <= '0;
-    end else if (decide_q) begin
-      read_active_q <= 1'b1;
-      read_word_q   <= '0;
-      read_idx_q    <= decide_idx_q;
-    end else if (read_active_q) begin
-      if (read_word_q == WORD_IDX_W'(LAST_WORD)) begin
-        read_active_q <= 1'b0;
-        read_word_q   <= '0;
-      end else begin
-        read_word_q <= read_word_q + 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Aligned output
-  // ==========================================================================
-  logic                        out_valid_q;
-  logic       [WORD_IDX_W-1:0] out_word_q;
-  logic                        out_last_q;
-  lane_mask_t                  out_fail_q;
-  xing_tag_t                   out_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_word_q  <= '0;
-      out_last_q  <= 1'b0;
-      out_fail_q  <= '0;
-    end else begin
-      out_valid_q <= read_active_q;
-      out_word_q  <= read_word_q;
-      out_last_q  <= read_active_q && (read_word_q == WORD_IDX_W'(LAST_WORD));
-      if (read_active_q && (read_word_q == WORD_IDX_W'(LAST_WORD))) begin
-        out_fail_q <= lane_fail;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_active_q && (read_word_q == '0)) begin
-      out_tag_q <= tag_ring_q[read_idx_q];
-    end
-  end
-
-  assign align_valid_o = out_valid_q;
-  assign align_word_o  = out_word_q;
-  assign align_last_o  = out_last_q;
-  assign align_fail_o  = out_fail_q;
-  assign align_tag_o   = out_tag_q;
+  dbk_link_align u_align (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pb_active_i    (pb_active_i),
+      .pb_bcn_valid_i (pb_bcn_valid_i),
+      .pb_bcn_i       (pb_bcn_i),
+      .xing_start_i   (xing_start_i),
+      .xing_tag_i     (xing_tag_i),
+      .align_latency_i(align_latency),
+      .lane_status_i  (lane_status),
+      .decide_o       (decide_q),
+      .expected_o     (decide_expected_q),
+      .read_en_o      (read_active_q),
+      .read_word_o    (read_word_q),
+      .align_valid_o  (align_valid_o),
+      .align_word_o   (align_word_o),
+      .align_last_o   (align_last_o),
+      .align_fail_o   (align_fail_o),
+      .align_tag_o    (align_tag_o)
+  );
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  `DBK_ASSERT(tap_in_line_a, tap < DELAY_STAGES, clk_i, rst_ni)
-  `DBK_ASSERT(tag_loaded_before_read_a,
-              delay_valid_q[tap] |-> !(tag_load_q && (tag_load_idx_q == delay_idx_q[tap])), clk_i,
-              rst_ni)
   `DBK_ASSERT(last_is_word8_a,
               align_last_o |-> (align_valid_o && (align_word_o == WORD_IDX_W'(LAST_WORD))), clk_i,
               rst_ni)
@@ -257,6 +142,5 @@ module dbk_link_rx
               (align_word_o) + 1'b1) || (align_word_o == '0))), clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(align_valid_known_a, align_valid_o, clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(align_fail_known_a, align_valid_o ? align_fail_o : '0, clk_i, rst_ni)
-  `DBK_COVER(playback_bcn_c, pb_active_i && pb_bcn_valid_i, clk_i, rst_ni)
 
 endmodule
