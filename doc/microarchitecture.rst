@@ -33,6 +33,26 @@ synchronized core reset, except the APB half of ``dbk_ctrl``.
    dbk_spy           Input and output spies, playback
    ================  ===========================================================
 
+``dbk_link_rx`` and ``dbk_jet`` are too large to be laid out whole at the small
+build, so they contain only instances and wiring, and every module below them
+can be laid out alone. The modules of ``dbk_link_rx`` are listed in the Link
+Receive and Alignment Unit datasheet, section 1. The table below lists those of
+``dbk_jet``.
+
+.. table:: Modules of dbk_jet
+
+   ================  ===========================================================
+   Module            Function
+   ================  ===========================================================
+   dbk_jet_feed      Tower totals, row taps, seed block and window frame
+   dbk_jet_seed      3x3 sums, separable maximum filter, seed flags
+   dbk_jet_sum       Window sums from vertical and horizontal strips
+   dbk_jet_batch     Valid, first flag and tile row of each batch, per stage
+   dbk_jet_tile      Seed, sum, saturation and pile-up term of each tile
+   dbk_jet_cand      Pile-up subtraction and candidate fields
+   dbk_param_regs    JET_SEED_THRESHOLD
+   ================  ===========================================================
+
 2. Register Bus
 ===============
 
@@ -158,6 +178,13 @@ last jet batch and the sums leave their units and from the two sorter
 latencies. The formatter takes the latest of the three results, which is the
 cluster list in the default build and the sums in the small build. This gives
 27 cycles after ``rows_first`` in the default build and 17 in the small build.
+
+A jet batch leaves ``dbk_jet`` JET_STAGES cycles after its row group arrives:
+SEED_STAGES for the seed test, one for the tile select and one for the
+subtraction. The last batch belongs to the flush group, so JET_LAST_BATCH_DELAY
+is the index of that group plus JET_STAGES, which is CORE_GROUPS + 10 cycles
+after ``rows_first``. An assertion in ``dbk_jet`` checks that the last batch
+leaves exactly then.
 
 5. Output Formatter
 ===================

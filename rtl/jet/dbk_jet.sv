@@ -69,75 +69,39 @@ module dbk_jet
   );
 
   // ==========================================================================
-  // Tower totals and their delay taps
+  // Tower totals and row taps
   // ==========================================================================
-  total_group_t arriving;
+  total_group_t                       totals;
+  total_row_t                         above_row;
+  total_row_t   [WINDOW_HI:WINDOW_LO] sum_frame;
 
-  always_comb begin
-    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-      for (int c = 0; c < PHI; c++) begin
-        arriving[r][c].total = TOTAL_W'(rows_i[r][c].em) + TOTAL_W'(rows_i[r][c].had);
-        arriving[r][c].sat   = (rows_i[r][c].em == ET_SAT) || (rows_i[r][c].had == ET_SAT);
-      end
-    end
-  end
-
-  // The taps shift every cycle, because the stream sends the groups of a
-  // crossing on consecutive cycles and every consumer reads a fixed tap.
-  // The 7x7 window leaves the outer row and columns of the oldest tap unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  total_group_t [TOTAL_TAPS-1:0] totals_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                          first_q;
-
-  always_ff @(posedge clk_i) begin
-    totals_q[0] <= arriving;
-    for (int d = 1; d < TOTAL_TAPS; d++) begin
-      totals_q[d] <= totals_q[d-1];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_q <= 1'b0;
-    end else begin
-      first_q <= rows_valid_i && rows_first_i;
-    end
-  end
+  dbk_jet_feed u_feed (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rows_valid_i(rows_valid_i),
+      .rows_first_i(rows_first_i),
+      .rows_i      (rows_i),
+      .totals_o    (totals),
+      .above_o     (above_row),
+      .frame_o     (sum_frame)
+  );
 
   // ==========================================================================
-  // Seed test
+  // Seed test and window sums
   // ==========================================================================
-  total_row_t                                    above_row;
-  logic       [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] seeds;
-
-  // Rows before group 0 read as zero.
-  assign above_row = first_q ? '0 : totals_q[1][ROWS_PER_GROUP-1];
+  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                seeds;
+  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][JET_SUM_W-1:0] jet_sums;
+  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                jet_sats;
 
   dbk_jet_seed u_seed (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .totals_i   (totals_q[0]),
+      .totals_i   (totals),
       .above_i    (above_row),
       .below_i    (rows_i[0]),
       .threshold_i(threshold_active),
       .seed_o     (seeds)
   );
-
-  // ==========================================================================
-  // Window sums
-  // ==========================================================================
-  // The sums read older taps than the seed test, so that both reach the
-  // tile select in the same cycle.
-  total_row_t [WINDOW_HI:WINDOW_LO]                              sum_frame;
-  logic       [ ROWS_PER_GROUP-1:0][CORE_PHI-1:0][JET_SUM_W-1:0] jet_sums;
-  logic       [ ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                jet_sats;
-
-  always_comb begin
-    for (int f = WINDOW_LO; f <= WINDOW_HI; f++) begin
-      sum_frame[f] = totals_q[SUM_TAP+FRAME_GROUPS-1-f/ROWS_PER_GROUP][f%ROWS_PER_GROUP];
-    end
-  end
 
   dbk_jet_sum u_sum (
       .clk_i  (clk_i),
@@ -150,110 +114,71 @@ module dbk_jet
   // ==========================================================================
   // Batch control
   // ==========================================================================
-  batch_ctl_t ctl_in;
+  localparam int PICK_STAGE = SEED_STAGES - 1;
+  localparam int OUT_STAGE = JET_STAGES - 1;
+
   batch_ctl_t [JET_STAGES-1:0] ctl_q;
 
-  always_comb begin
-    ctl_in          = '0;
-    ctl_in.valid    = rows_valid_i && (rows_group_i >= GROUP_W'(FIRST_BATCH_GROUP));
-    ctl_in.first    = rows_group_i == GROUP_W'(FIRST_BATCH_GROUP);
-    ctl_in.tile_row = rows_group_i - GROUP_W'(FIRST_BATCH_GROUP);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < JET_STAGES; s++) begin
-        ctl_q[s] <= '0;
-      end
-    end else begin
-      ctl_q[0] <= ctl_in;
-      for (int s = 1; s < JET_STAGES; s++) begin
-        ctl_q[s] <= ctl_q[s-1];
-      end
-    end
-  end
+  dbk_jet_batch u_batch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rows_valid_i(rows_valid_i),
+      .rows_group_i(rows_group_i),
+      .ctl_o       (ctl_q)
+  );
 
   // ==========================================================================
   // Tile select
   // ==========================================================================
-  localparam int PICK_STAGE = SEED_STAGES - 1;
-
-  tile_pick_t [JET_BATCH-1:0] pick_d;
   tile_pick_t [JET_BATCH-1:0] pick_q;
 
-  // At most one seed per tile, so the select is a one-hot AND-OR.
-  always_comb begin
-    for (int t = 0; t < JET_BATCH; t++) begin
-      pick_d[t] = '0;
-      for (int i = 0; i < JET_TILE; i++) begin
-        for (int x = 0; x < JET_TILE; x++) begin
-          if (seeds[i][JET_TILE*t+x]) begin
-            pick_d[t].hit = 1'b1;
-            pick_d[t].sat = pick_d[t].sat | jet_sats[i][JET_TILE*t+x];
-            pick_d[t].row = pick_d[t].row | TILE_W'(i);
-            pick_d[t].col = pick_d[t].col | TILE_W'(x);
-            pick_d[t].sum = pick_d[t].sum | jet_sums[i][JET_TILE*t+x];
-          end
-        end
-        if (|seeds[i][JET_TILE*t+:JET_TILE]) begin
-          pick_d[t].pu = pick_d[t].pu | pu_i[i];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pick_q <= pick_d;
-  end
+  dbk_jet_tile u_tile (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (ctl_q[PICK_STAGE].valid),
+      .seed_i    (seeds),
+      .sum_i     (jet_sums),
+      .sat_i     (jet_sats),
+      .pu_valid_i(pu_valid_i),
+      .pu_i      (pu_i),
+      .pick_o    (pick_q)
+  );
 
   // ==========================================================================
-  // Subtraction and field substitution
+  // Subtraction and candidate batch
   // ==========================================================================
-  localparam int OUT_STAGE = JET_STAGES - 1;
-
-  logic      [OBJ_ETA_W-1:0] row_base;
-  jet_cand_t [JET_BATCH-1:0] cand_d;
-  jet_cand_t [JET_BATCH-1:0] cand_q;
-
-  assign row_base = OBJ_ETA_W'(JET_TILE * ctl_q[PICK_STAGE+1].tile_row);
-
-  always_comb begin
-    for (int t = 0; t < JET_BATCH; t++) begin
-      logic signed [   DIFF_W-1:0] diff;
-      logic        [JET_SUM_W-1:0] energy;
-      logic                        over;
-
-      diff = signed'(DIFF_W'(pick_q[t].sum)) - signed'(DIFF_W'(pick_q[t].pu));
-      energy = (diff < 0) ? '0 : JET_SUM_W'(diff);
-      over = energy > JET_SUM_W'(OBJ_ET_MAX);
-
-      cand_d[t] = '0;
-      cand_d[t].et_sub = energy;
-      cand_d[t].obj.valid = 1'b1;
-      cand_d[t].obj.sat = pick_q[t].sat || over;
-      cand_d[t].obj.et = (pick_q[t].sat || over) ? OBJ_ET_MAX : energy[OBJ_ET_W-1:0];
-      cand_d[t].obj.eta = row_base + OBJ_ETA_W'(pick_q[t].row);
-      cand_d[t].obj.phi = OBJ_PHI_W'(JET_TILE * t) + OBJ_PHI_W'(pick_q[t].col);
-      if (!(ctl_q[PICK_STAGE+1].valid && pick_q[t].hit)) begin
-        cand_d[t] = '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cand_q <= cand_d;
-  end
-
-  assign jet_valid_o = ctl_q[OUT_STAGE].valid;
-  assign jet_first_o = ctl_q[OUT_STAGE].valid && ctl_q[OUT_STAGE].first;
-  assign jet_cand_o  = cand_q;
+  dbk_jet_cand u_cand (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pick_valid_i(ctl_q[PICK_STAGE+1].valid),
+      .pick_row_i  (ctl_q[PICK_STAGE+1].tile_row),
+      .pick_i      (pick_q),
+      .out_valid_i (ctl_q[OUT_STAGE].valid),
+      .out_first_i (ctl_q[OUT_STAGE].first),
+      .jet_valid_o (jet_valid_o),
+      .jet_first_o (jet_first_o),
+      .jet_cand_o  (jet_cand_o)
+  );
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
-  logic [GROUP_W-1:0] next_group;
+`ifndef SYNTHESIS
+  logic [             GROUP_W-1:0] next_group;
+  logic                            last_batch;
+  logic [JET_LAST_BATCH_DELAY-1:0] first_line_q;
 
   assign next_group = rows_group_i + 1'b1;
+  assign last_batch = jet_valid_o && (ctl_q[OUT_STAGE].tile_row == GROUP_W'(CORE_GROUPS - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_line_q <= '0;
+    end else begin
+      first_line_q <= {first_line_q[JET_LAST_BATCH_DELAY-2:0], rows_valid_i && rows_first_i};
+    end
+  end
+`endif
 
   `DBK_ASSERT(first_is_group_zero_a, rows_valid_i && rows_first_i |-> rows_group_i == '0, clk_i,
               rst_ni)
@@ -267,25 +192,9 @@ module dbk_jet
   `DBK_ASSERT(groups_back_to_back_a,
               rows_valid_i && !rows_flush_i |=> rows_valid_i && rows_group_i == $past(next_group),
               clk_i, rst_ni)
-  `DBK_ASSERT(pu_aligned_a, ctl_q[PICK_STAGE].valid |-> pu_valid_i, clk_i, rst_ni)
   `DBK_ASSERT(reg_rsp_after_req_a, reg_rsp_o.ready |-> $past(reg_req_i.valid), clk_i, rst_ni)
-  `DBK_ASSERT_KNOWN(jet_valid_known_a, jet_valid_o, clk_i, rst_ni)
 
-`ifndef SYNTHESIS
-  logic tile_seeds_onehot;
-
-  always_comb begin
-    tile_seeds_onehot = 1'b1;
-    for (int t = 0; t < JET_BATCH; t++) begin
-      logic [JET_TILE*JET_TILE-1:0] tile_seeds;
-      for (int i = 0; i < JET_TILE; i++) begin
-        tile_seeds[JET_TILE*i+:JET_TILE] = seeds[i][JET_TILE*t+:JET_TILE];
-      end
-      tile_seeds_onehot &= $onehot0(tile_seeds);
-    end
-  end
-
-  `DBK_ASSERT(one_seed_per_tile_a, ctl_q[PICK_STAGE].valid |-> tile_seeds_onehot, clk_i, rst_ni)
-`endif
+  // dbk_top places the output formatter by JET_LAST_BATCH_DELAY
+  `DBK_ASSERT(last_batch_delay_a, last_batch == first_line_q[JET_LAST_BATCH_DELAY-1], clk_i, rst_ni)
 
 endmodule

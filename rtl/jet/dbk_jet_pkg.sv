@@ -51,15 +51,19 @@ package dbk_jet_pkg;
   // verilog_format: off
   localparam int SEED_LAG_GROUPS   = 2;
   localparam int FIRST_BATCH_GROUP = 1 + SEED_LAG_GROUPS;
+  localparam int LAST_BATCH_GROUP  = FIRST_BATCH_GROUP + CORE_GROUPS - 1;
   localparam int SEED_STAGES       = 6;
   localparam int SUM_STAGES        = 2;
+  localparam int PICK_STAGES       = 1;
+  localparam int CAND_STAGES       = 1;
   localparam int SUM_TAP           = SEED_STAGES - SUM_STAGES;
   localparam int TOTAL_TAPS        = SUM_TAP + FRAME_GROUPS;
-  localparam int JET_STAGES        = SEED_STAGES + 2;
-
-  // Last jet batch, cycles after the first row group of the stream
-  localparam int JET_LAST_BATCH_DELAY = CORE_GROUPS + 10;
+  localparam int JET_STAGES        = SEED_STAGES + PICK_STAGES + CAND_STAGES;
   // verilog_format: on
+
+  // A batch leaves JET_STAGES cycles after its row group arrives. The last
+  // batch belongs to the flush group.
+  localparam int JET_LAST_BATCH_DELAY = LAST_BATCH_GROUP + JET_STAGES;
 
   // --------------------------------------------------------------------------
   // Types
