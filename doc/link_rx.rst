@@ -22,20 +22,22 @@ The unit is made of the modules below.
 
 .. table:: Modules
 
-   ====================  ==========================================================
-   Module                Function
-   ====================  ==========================================================
-   dbk_link_rx           Instances and wiring only
-   dbk_link_select       Link or playback words for every lane
-   dbk_lane_rx           Framing, CRC, frame buffer, slot selection, lane counters
-   dbk_link_align        Tag ring, decision delay, read sequence, aligned output
-   dbk_link_rx_regs      Lane registers, link physics scalars (shadow and active)
+   ====================  ==========================================================  ======
+   Module                Function                                                    Cells
+   ====================  ==========================================================  ======
+   dbk_link_rx           Instances and wiring only                                   0
+   dbk_link_select       Link or playback words for every lane                       2,716
+   dbk_lane_rx           Framing, CRC, frame buffer, slot selection, lane counters   5,298
+   dbk_link_align        Tag ring, decision delay, read sequence, aligned output     4,560
+   dbk_link_rx_regs      Lane registers, link physics scalars (shadow and active)    2,334
    dbk_link_pkg          Receiver states, lane statuses, slot layout
-   ====================  ==========================================================
+   ====================  ==========================================================  ======
 
-``dbk_link_rx`` holds no logic of its own, because at 36 lanes it is too large
-to be laid out whole. Each of its modules can be laid out alone at the small
-build.
+``dbk_link_rx`` holds no logic of its own, because it is too large to be laid
+out whole, and its modules are laid out one by one. The cell counts are those of
+the small build (eight lanes) before layout, as ``make synth-unit
+SYN_CONFIG=small UNIT=dbk_link_rx`` reports them, with the largest lane
+receiver and without its register-file macro. The unit has 51,471 cells in all.
 
 Every lane has its own frame buffer, a ``dbk_ram_1r1w`` of 36 rows by 64 bits
 holding four slots of nine words. Each word of a frame is written to the buffer

@@ -34,24 +34,26 @@ synchronized core reset, except the APB half of ``dbk_ctrl``.
    ================  ===========================================================
 
 ``dbk_link_rx`` and ``dbk_jet`` are too large to be laid out whole at the small
-build, so they contain only instances and wiring, and every module below them
-can be laid out alone. The modules of ``dbk_link_rx`` are listed in the Link
-Receive and Alignment Unit datasheet, section 1. The table below lists those of
-``dbk_jet``.
+build, so they contain only instances and wiring, and their modules are laid
+out one by one. The modules of ``dbk_link_rx`` are listed in the Link Receive
+and Alignment Unit datasheet, section 1. The table below lists those of
+``dbk_jet`` with their cell counts at the small build before layout, as
+``make synth-unit SYN_CONFIG=small UNIT=dbk_jet`` reports them (108,767 cells in
+all, none in ``dbk_jet`` itself).
 
 .. table:: Modules of dbk_jet
 
-   ================  ===========================================================
-   Module            Function
-   ================  ===========================================================
-   dbk_jet_feed      Tower totals, row taps, seed block and window frame
-   dbk_jet_seed      3x3 sums, separable maximum filter, seed flags
-   dbk_jet_sum       Window sums from vertical and horizontal strips
-   dbk_jet_batch     Valid, first flag and tile row of each batch, per stage
-   dbk_jet_tile      Seed, sum, saturation and pile-up term of each tile
-   dbk_jet_cand      Pile-up subtraction and candidate fields
-   dbk_param_regs    JET_SEED_THRESHOLD
-   ================  ===========================================================
+   ================  =====================================================  ======
+   Module            Function                                               Cells
+   ================  =====================================================  ======
+   dbk_jet_feed      Tower totals, row taps, seed block and window frame    10,439
+   dbk_jet_seed      3x3 sums, separable maximum filter, seed flags         67,823
+   dbk_jet_sum       Window sums from vertical and horizontal strips        27,944
+   dbk_jet_batch     Valid, first flag and tile row of each batch stage     140
+   dbk_jet_tile      Seed, sum, saturation and pile-up term of each tile    1,379
+   dbk_jet_cand      Pile-up subtraction and candidate fields               600
+   dbk_param_regs    JET_SEED_THRESHOLD                                     442
+   ================  =====================================================  ======
 
 2. Register Bus
 ===============
