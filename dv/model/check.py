@@ -14,7 +14,7 @@ from config import LATENCY_LIMIT, Build
 from counters import CounterCheck
 from frames import output_field, output_frame, record_words
 from independent import ACCURACY_RUN_CROSSINGS, SCIPY_ERROR, IndependentCheck
-from links import STATUS_GOOD, STATUS_NAMES, align_epoch, align_variants, split_lanes
+from links import STATUS_CRC, STATUS_GOOD, STATUS_NAMES, align_epoch, align_variants, split_lanes
 from logs import LogError, read_run
 from readout import ReadoutCheck
 from spy import (IN_ENTRIES, MASK32, RULE_PLAYBACK_STOP, SpyCheck, played_words,
@@ -126,7 +126,7 @@ class Checker:
         in_armings = [a for a in spy.armings if a.epoch == epoch.number and a.spy == "in"]
         if sessions:
             before = [a for a in in_armings
-                      if a.stopped is not None and a.stopped < sessions[0].on_low]
+                      if not a.armed or a.stopped is not None and a.stopped < sessions[0].on_low]
             for arming in before:
                 self.check_in_spy(arming, crossings, aligned)
             in_armings = [a for a in in_armings if a not in before]
@@ -280,7 +280,7 @@ class Checker:
             if lane >= self.build.num_lanes:
                 return None
             status, words, decided = aligned[lane][index]
-            if not decided or status != STATUS_GOOD:
+            if not decided or status not in (STATUS_GOOD, STATUS_CRC):
                 return None
             return words[entry_word] >> (32 * half) & MASK32
 

@@ -177,7 +177,9 @@ class Lane:
             drop = self.bcn_run >= bcn_limit
         else:
             self.bcn_run = 0
-        return status, (delivered[1] if status == STATUS_GOOD else None), drop
+        # The words of a CRC error are kept, because the input spy records them
+        words = delivered[1] if status in (STATUS_GOOD, STATUS_CRC) else None
+        return status, words, drop
 
 
 # ----------------------------------------------------------------------------

@@ -225,13 +225,17 @@ def test_lane():
     frames = [make_link_frame([(1, 2)] * 27, tag) for tag in range(6)]
     frames[4] = make_link_frame([(1, 2)] * 27, 4, crc_flip=1)
     statuses = []
+    delivered = []
     for tag, frame in enumerate(frames):
         for word in frame:
             lane.push(word, settings)
-        statuses.append(lane.read(tag, True, 3)[0])
+        status, words, _ = lane.read(tag, True, 3)
+        statuses.append(status)
+        delivered.append(words)
     expect("lock after three good frames, CRC error reported",
            statuses, [STATUS_UNLOCKED, STATUS_UNLOCKED, STATUS_GOOD, STATUS_GOOD, STATUS_CRC,
                       STATUS_GOOD])
+    expect("frame of a CRC error delivered as received", delivered[4], tuple(frames[4]))
 
 
 # ----------------------------------------------------------------------------
@@ -308,6 +312,8 @@ class FakeCrossing:
         self.align_latency = 30
         self.t0 = self.cycle + 38
         self.l1a = 0
+        self.accept = False
+        self.optional = False
         self.data_bcn = index % 64
         self.excluded = None
 
@@ -365,6 +371,30 @@ def test_spy():
     expect("wrong oldest entry in SPY_STATUS is caught", check.failures, 2)
     check.check(arming_with(ring_reads(73), (73 - 15 - 17) % 16), crossings, 0, word, failed)
     expect("ring ending eight crossings late is caught", check.failures, 3)
+
+    # Only a taken accept triggers: the accept of crossing 70 outside RUNNING is skipped
+    arming = Arming(spy="in", epoch=0, low=1000 + 9 * 20 - 40, high=1000 + 9 * 20 - 5,
+                    sources=1, post=5, bcn=0)
+    crossings[70].l1a = 1
+    crossings[90].l1a = 1
+    crossings[90].accept = True
+    starts = SpyCheck.starts("in", crossings, 0)
+    sets = check.trigger_candidates(arming, crossings, starts, 17, failed)
+    expect("accept trigger only from the taken accept", sets, [{90 - 4, 90 - 3}])
+    crossings[70].l1a = 0
+    crossings[90].l1a = 0
+    crossings[90].accept = False
+
+    # Arming clears the triggered bit, and no trigger source has come yet
+    tracker = SpyTracker()
+    tracker.accepts_taken = lambda low, high: False
+    tracker.control(0, spy_transfer(1, 2000, 0x00200, 5, True), 5, {"in": 0x40, "out": 0x41})
+    expect("armed and not triggered after arming",
+           tracker.status(spy_transfer(2, 2100, 0x00210, 0x00000101), 0), None)
+    expect("triggered bit right after arming is caught",
+           tracker.status(spy_transfer(3, 2200, 0x00210, 0x00000103), 0) is not None, True)
+    expect("output spy stopped without a taken accept is caught",
+           tracker.status(spy_transfer(4, 9000, 0x00210, 0x00000201), 0) is not None, True)
 
     # Playback from crossing 100: word w of entry e at phase w + 2
     image = {}

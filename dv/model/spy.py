@@ -93,6 +93,9 @@ class SpyTracker:
         self.last_in = None
         self.session = None
 
+        # accepts_taken(low, high) tells whether an accept was taken in cycles low..high
+        self.accepts_taken = lambda low, high: True
+
     def new_epoch(self):
         self.current = {"in": None, "out": None}
         self.state = {"in": "no", "out": "no"}
@@ -163,6 +166,22 @@ class SpyTracker:
             self.session.off_high = transfer.cycle
             self.session = None
 
+    def may_have_triggered(self, spy, cycle):
+        """False when no trigger of the current arming can have come by cycle.
+
+        Arming clears the triggered bit, and only an accept that is taken triggers.
+        """
+        arming = self.current[spy]
+        if arming is None or not arming.armed:
+            return True
+        if arming.commands and arming.commands[0][0] <= cycle:
+            return True
+        if arming.sources & (SOURCE_LANE | SOURCE_BCN):
+            return True
+        if arming.sources & SOURCE_ACCEPT:
+            return self.accepts_taken(arming.low, cycle)
+        return False
+
     def status(self, transfer, playback):
         """Check a SPY_STATUS read. Returns the text of a mismatch or None."""
         data = transfer.data
@@ -171,6 +190,11 @@ class SpyTracker:
         for spy in ("in", "out"):
             armed = data >> ARMED_BIT[spy] & 1
             state = self.armed(spy, transfer.cycle)
+            if state != "no" and not self.may_have_triggered(spy, transfer.cycle):
+                if not armed or data >> TRIGGERED_BIT[spy] & 1:
+                    return (f"{spy} spy armed and not triggered (no command and no taken "
+                            f"accept since the arming)")
+                continue
             if state == "yes" and not armed:
                 return f"{spy} spy armed (stopped before its trigger and post-trigger crossings)"
             if state == "no" and armed:
@@ -224,11 +248,16 @@ class SpyCheck:
             sets.append(set(range(self.recorded_at(starts, low),
                                   self.recorded_at(starts, high) + 2)))
         if arming.sources & SOURCE_ACCEPT:
+            # Only a taken accept triggers, and one of undecided run state may or may not
+            found = set()
             for crossing in crossings:
-                if crossing.cycle > arming.low and crossing.l1a:
+                if crossing.cycle > arming.low and (crossing.accept or crossing.optional):
                     at = self.recorded_at(starts, crossing.cycle)
-                    sets.append({at, at + 1})
-                    break
+                    found |= {at, at + 1}
+                    if crossing.accept and not crossing.optional:
+                        break
+            if found:
+                sets.append(found)
         if arming.sources & SOURCE_LANE:
             found = set()
             for index in range(first, len(crossings)):

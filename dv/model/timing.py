@@ -96,6 +96,7 @@ class Timeline:
         self.orbit_errors = 0
         self.error_events = []
         self.spy = SpyTracker()
+        self.spy.accepts_taken = self.accepts_taken
 
     # ------------------------------------------------------------------------
     # Core reset epochs
@@ -145,6 +146,8 @@ class Timeline:
         self.apb_checked += 1
         if transfer.err != "1":
             self.apb_mismatches.append((transfer, "PSLVERR expected while the core is in reset"))
+        elif not transfer.write and transfer.data != 0:
+            self.apb_mismatches.append((transfer, "read data 00000000 with PSLVERR"))
 
     # ------------------------------------------------------------------------
     # One epoch
@@ -320,6 +323,15 @@ class Timeline:
         self.state = state
         self.state_changes.append((cycle, state))
 
+    def accepts_taken(self, low, high):
+        """Whether a crossing with phase 0 in cycles low+1..high took an accept."""
+        for crossing in reversed(self.epoch.crossings):
+            if crossing.cycle <= low:
+                break
+            if crossing.cycle <= high and crossing.l1a and crossing.state == RUN_RUNNING:
+                return True
+        return False
+
     def state_at(self, cycle):
         state = RUN_IDLE
         for change, value in self.state_changes:
@@ -356,6 +368,8 @@ class Timeline:
                 self.apb_mismatches.append((transfer, f"error {expected_err} expected"))
                 return
             if transfer.err != "0":
+                if transfer.data != 0:
+                    self.apb_mismatches.append((transfer, "read data 00000000 with PSLVERR"))
                 return
             if kind == "spy_window":
                 self.spy.window_access(self.epoch.number, transfer)
