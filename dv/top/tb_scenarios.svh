@@ -644,3 +644,4 @@ endtask
 
 `include "tb_scen_ctrl.svh"
 `include "tb_scen_corner.svh"
+`include "tb_scen_spy.svh"

@@ -100,6 +100,7 @@ module tb_top;
   bit           started;
   int           reset_edges;
   longint       events_at_clear;
+  bit           handled;
 
   // --------------------------------------------------------------------------
   // Core-domain step
@@ -313,7 +314,8 @@ module tb_top;
       "accuracy": max_cycles = 120000;
       "corners": max_cycles = 30000;
       default: begin
-        if (!scenario.ctrl_test_cycles(test_name, max_cycles)) begin
+        if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
+            !scenario.spy_test_cycles(test_name, max_cycles)) begin
           fail($sformatf("unknown test %s", test_name));
           max_cycles = 0;
         end
@@ -335,7 +337,10 @@ module tb_top;
       "resets":         scenario.test_resets();
       "accuracy":       scenario.test_accuracy();
       "corners":        scenario.test_corners();
-      default:          scenario.run_ctrl_test(test_name);
+      default: begin
+        scenario.run_spy_test(test_name, handled);
+        if (!handled) scenario.run_ctrl_test(test_name);
+      end
     endcase
     finish_test();
   end

@@ -12,6 +12,8 @@ TOP_SOURCES    := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) \
 TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log tb.log sim.log
 TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small \
                   ctrl_states ctrl_flywheel ctrl_resets spy playback corners
+TOP_TEST_NAMES += spy_default playback_default playback_reset spy_overwrite spy_crc_lane \
+                  spy_arming prdata
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
@@ -31,6 +33,13 @@ TOP_CONFIG_spy           := small
 TOP_CONFIG_playback      := small
 TOP_ARGS_timing     := +pclk_same
 TOP_ARGS_playback   := +pclk_same
+TOP_CONFIG_playback_reset := small
+TOP_CONFIG_spy_overwrite  := small
+TOP_CONFIG_spy_crc_lane   := small
+TOP_CONFIG_spy_arming     := small
+TOP_CONFIG_prdata         := small
+TOP_ARGS_playback_default := +pclk_same
+TOP_ARGS_playback_reset   := +pclk_same
 
 .PHONY: top-build $(TOP_TESTS)
 

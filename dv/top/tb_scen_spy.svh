@@ -1,0 +1,642 @@
+// ============================================================================
+// tb_scen_spy.svh : spy, playback and register read-data scenarios
+// ============================================================================
+
+int prdata_checked = 0;
+
+// ----------------------------------------------------------------------------
+// Test selection
+// ----------------------------------------------------------------------------
+function automatic bit spy_test_cycles(string name, output longint cycles);
+  case (name)
+    "spy_default", "playback_default": cycles = 400000;
+    "playback_reset": cycles = 200000;
+    "spy_overwrite", "spy_crc_lane", "spy_arming": cycles = 100000;
+    "prdata": cycles = 60000;
+    default: begin
+      cycles = 0;
+      return 0;
+    end
+  endcase
+  return 1;
+endfunction
+
+task automatic run_spy_test(string name, output bit handled);
+  handled = 1;
+  case (name)
+    "spy_default":      test_spy();
+    "playback_default": test_playback();
+    "playback_reset":   test_playback_reset();
+    "spy_overwrite":    test_spy_overwrite();
+    "spy_crc_lane":     test_spy_crc_lane();
+    "spy_arming":       test_spy_arming();
+    "prdata":           test_prdata();
+    default:            handled = 0;
+  endcase
+  if (handled) note($sformatf("PRDATA checked on %0d writes and refused reads", prdata_checked));
+endtask
+
+// ----------------------------------------------------------------------------
+// Register access with the PRDATA rule
+// ----------------------------------------------------------------------------
+// PRDATA must be 0 on every write and on every read that returns PSLVERR
+task automatic port_access(bit write, logic [REG_ADDR_W-1:0] addr, logic [31:0] wdata = '0,
+                           logic [3:0] strb = 4'hF);
+  logic [31:0] rdata;
+  bit          err;
+  reg_access(write, addr, wdata, write ? strb : 4'h0, rdata, err);
+  if (!write && !err) return;
+  prdata_checked++;
+  if (rdata !== '0) begin
+    fail($sformatf(
+         "APB %s %05x with PSLVERR %0d returned PRDATA %08x, expected 0",
+         apb.access_name(write),
+         addr,
+         err,
+         rdata
+         ));
+  end
+endtask
+
+function automatic logic [REG_ADDR_W-1:0] in_spy_addr(int row, int word);
+  return IN_SPY_BASE + IN_SPY_STRIDE * REG_ADDR_W'(row) + REG_ADDR_W'(4 * word);
+endfunction
+
+function automatic logic [REG_ADDR_W-1:0] out_spy_addr(int row, int word);
+  return OUT_SPY_BASE + OUT_SPY_STRIDE * REG_ADDR_W'(row) + REG_ADDR_W'(4 * word);
+endfunction
+
+// An access while the core is in reset ends with PSLVERR after at most eight
+// wait states, so at most ten pclk_i edges from the call to PREADY with the
+// setup phase. Only for runs with pclk_i equal to clk_i.
+task automatic reset_access(bit write, logic [REG_ADDR_W-1:0] addr, logic [31:0] wdata);
+  realtime start;
+  int      cycles;
+  start = $realtime;
+  port_access(write, addr, wdata);
+  cycles = int'(($realtime - start) / CLK_PERIOD_PS);
+  if (cycles > 10) begin
+    fail($sformatf("APB %s %05x in core reset took %0d pclk_i cycles", apb.access_name(write), addr,
+                   cycles));
+  end
+endtask
+
+task automatic expect_spy_status(logic [31:0] expected, logic [31:0] mask, string when);
+  logic [31:0] status;
+  reg_read(SPY_STATUS_ADDR, status);
+  if ((status & mask) !== (expected & mask)) begin
+    fail($sformatf("SPY_STATUS %08x %s, expected %08x under mask %08x", status, when, expected,
+                   mask));
+  end
+endtask
+
+// Physics settings that a second configuration after a core reset repeats exactly
+task automatic write_fixed_config();
+  reg_write(EG_SEED_THRESHOLD_ADDR, 32'd10);
+  reg_write(EG_HAD_FRACTION_ADDR, 32'd40);
+  reg_write(EG_ISO_FRACTION_ADDR, 32'd40);
+  reg_write(JET_SEED_THRESHOLD_ADDR, 32'd20);
+  reg_write(PU_THRESHOLD_ADDR, 32'd12);
+  reg_write(HT_THRESHOLD_ADDR, 32'd30);
+  write_trig(0);
+  for (int i = 0; i < 8; i++) begin
+    reg_write(CAL_BASE + REG_ADDR_W'(8 * (i * NUM_TOWERS / 8) + 4 * (i % 2)),
+              (32'd3 << CAL_PEDESTAL_LSB) | (32'd70 << CAL_GAIN_LSB) | (32'd1 << CAL_NOISE_LSB));
+  end
+endtask
+
+// Words of the given lanes in every input spy row
+task automatic read_in_spy_lanes(int lanes[$]);
+  foreach (lanes[i]) begin
+    for (int row = 0; row < IN_SPY_ENTRIES * WORDS_PER_FRAME; row++) begin
+      for (int half = 0; half < 2; half++) begin
+        reg_read(in_spy_addr(row, 2 * lanes[i] + half), in_spy_image[row][2*lanes[i]+half]);
+      end
+    end
+  end
+endtask
+
+function automatic frame_t spy_frame(int entry, int lane);
+  frame_t frame;
+  for (int word = 0; word < WORDS_PER_FRAME; word++) begin
+    frame[word] = {
+      in_spy_image[WORDS_PER_FRAME*entry+word][2*lane+1],
+      in_spy_image[WORDS_PER_FRAME*entry+word][2*lane]
+    };
+  end
+  return frame;
+endfunction
+
+function automatic logic [15:0] frame_crc_field(frame_t frame);
+  logic [15:0] crc;
+  for (int word = 5; word < WORDS_PER_FRAME; word++) begin
+    crc[4*(WORDS_PER_FRAME-1-word)+:4] = frame[word][WORD_W-1:NIBBLE_LSB];
+  end
+  return crc;
+endfunction
+
+function automatic logic [11:0] frame_marker(frame_t frame);
+  return {
+    frame[0][WORD_W-1:NIBBLE_LSB], frame[1][WORD_W-1:NIBBLE_LSB], frame[2][WORD_W-1:NIBBLE_LSB]
+  };
+endfunction
+
+// ----------------------------------------------------------------------------
+// Playback across a core reset
+// ----------------------------------------------------------------------------
+// Compares the last 32 output frames with the captured ones in entry order
+function automatic void check_played_frames(out_frame_t expected[IN_SPY_ENTRIES], longint since,
+                                            string when);
+  int matched;
+  int best;
+  int offset;
+  int index;
+  best   = 0;
+  offset = -1;
+  if (gt.recent.size() < 2 * IN_SPY_ENTRIES) begin
+    fail($sformatf("%s: only %0d output frames", when, gt.recent.size()));
+    return;
+  end
+  for (int start = 0; start < IN_SPY_ENTRIES; start++) begin
+    matched = 0;
+    for (int back = 0; back < 2 * IN_SPY_ENTRIES; back++) begin
+      index = gt.recent.size() - 2 * IN_SPY_ENTRIES + back;
+      if (gt.recent[index].cycle > since &&
+          same_payload(gt.recent[index], expected[(start+back)%IN_SPY_ENTRIES]))
+        matched++;
+    end
+    if (matched > best) begin
+      best   = matched;
+      offset = start;
+    end
+  end
+  note($sformatf(
+       "%s: %0d of %0d frames repeat the captured outputs (entry offset %0d)",
+       when,
+       best,
+       2 * IN_SPY_ENTRIES,
+       offset
+       ));
+  if (best != 2 * IN_SPY_ENTRIES) begin
+    fail($sformatf(
+         "%s reproduced %0d of %0d captured output frames", when, best, 2 * IN_SPY_ENTRIES));
+  end
+endfunction
+
+task automatic test_playback_reset();
+  out_frame_t expected[IN_SPY_ENTRIES];
+  int         index;
+  longint     captured_before;
+  longint     played_from;
+  logic [31:0] data;
+
+  phy.random_skews();
+  write_fixed_config();
+  start_crossings(64);
+  start_run();
+
+  // Capture 16 crossings and find their output frames
+  reg_write(IN_SPY_CONFIG_ADDR, 32'h0000_0080);
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_ARM_BIT);
+  wait_crossings(20);
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_TRIGGER_BIT);
+  wait_spy_stopped(1, 0, 40);
+  captured_before = cycle + 100;
+  wait_crossings(12);
+  read_in_spy(0);
+  for (int entry = 0; entry < IN_SPY_ENTRIES; entry++) begin
+    index = captured_frame(entry_tag(entry), captured_before);
+    if (index < 0) begin
+      fail($sformatf(
+           "input spy entry %0d: no output frame with crossing number %02x", entry, entry_tag(entry)
+           ));
+      return;
+    end
+    expected[entry] = gt.recent[index];
+  end
+  read_in_spy(1);
+
+  // Silence the links and play
+  gt.disarm();
+  for (int lane = 0; lane < NUM_LANES; lane++) phy.loss_frames[lane] = 1 << 20;
+  wait_crossings(12);
+  reg_write(PLAYBACK_ADDR, 32'h1);
+  played_from = cycle;
+  wait_crossings(3 * IN_SPY_ENTRIES);
+  check_played_frames(expected, played_from, "playback before the core reset");
+
+  // Core reset in mid-playback, part way into a frame
+  wait_cycles($urandom_range(8, 1));
+  core_reset_assert();
+  timing.expected.delete();
+  regs.reset_core();
+  timing.orbit_length   = ORBIT_LENGTH_RESET;
+  timing.strobe_confirm = STROBE_CONFIRM_RESET;
+  reset_access(0, PLAYBACK_ADDR, 32'h0);
+  reset_access(1, PLAYBACK_ADDR, 32'h0);
+  reset_access(0, in_spy_addr(4, 1), 32'h0);
+  reset_access(1, in_spy_addr(4, 1), 32'h1234_5678);
+  reset_access(1, CONTROL_ADDR, 32'(1) << CONTROL_START_BIT);
+  wait_cycles(30);
+
+  // The first access after the release is served, and the spy is back at reset
+  core_reset_release();
+  port_access(0, PLAYBACK_ADDR);
+  reg_expect(PLAYBACK_ADDR, 32'h0);
+  reg_expect(SPY_STATUS_ADDR, 32'h0);
+  reg_expect(STATUS_ADDR, 32'h0, 32'h3);
+
+  // Same configuration and input spy contents, then play again
+  write_fixed_config();
+  for (int row = 0; row < IN_SPY_ENTRIES * WORDS_PER_FRAME; row++) begin
+    for (int word = 0; word < IN_SPY_WORDS; word++) begin
+      reg_write(in_spy_addr(row, word), in_spy_image[row][word]);
+    end
+  end
+  reg_read(in_spy_addr(IN_SPY_ENTRIES * WORDS_PER_FRAME - 1, IN_SPY_WORDS - 1), data);
+  start_crossings(64);
+  start_run();
+  gt.disarm();
+  reg_write(PLAYBACK_ADDR, 32'h1);
+  playback_conflicts_prdata();
+  played_from = cycle;
+  wait_crossings(5 * IN_SPY_ENTRIES);
+  check_played_frames(expected, played_from, "playback after the core reset");
+
+  // Playback off, links back
+  reg_write(PLAYBACK_ADDR, 32'h0);
+  for (int lane = 0; lane < NUM_LANES; lane++) phy.loss_frames[lane] = 0;
+  wait_crossings(30);
+  check_lanes_locked();
+  gt.arm();
+  wait_crossings(20);
+  stop_run();
+endtask
+
+
+// Accesses that playback refuses, with their read data
+task automatic playback_conflicts_prdata();
+  reg_expect(SPY_STATUS_ADDR, 32'h8, 32'hB);
+  port_access(1, SPY_CONTROL_ADDR, 32'(1) << SPY_IN_ARM_BIT);
+  port_access(0, in_spy_addr(3, 0));
+  port_access(1, in_spy_addr(0, 1), 32'h0);
+  port_access(1, PLAYBACK_ADDR, 32'h1);
+  reg_expect(SPY_STATUS_ADDR, 32'h8, 32'hB);
+endtask
+
+// ----------------------------------------------------------------------------
+// Capture over rows written by APB
+// ----------------------------------------------------------------------------
+// Words 0 to 2 of an entry carry the marker in [63:60] of every captured lane,
+// so a mark with F there cannot survive a capture of that entry.
+function automatic logic [31:0] written_mark(int row, int word);
+  return 32'hF000_0000 | (32'(row) << 8) | 32'(word);
+endfunction
+
+task automatic write_marks();
+  int          words[2];
+  logic [31:0] data;
+  words[0] = 1;
+  words[1] = IN_SPY_WORDS - 1;
+  for (int entry = 0; entry < IN_SPY_ENTRIES; entry++) begin
+    for (int word = 0; word < 3; word++) begin
+      foreach (words[i]) begin
+        reg_write(in_spy_addr(WORDS_PER_FRAME * entry + word, words[i]),
+                  written_mark(WORDS_PER_FRAME * entry + word, words[i]));
+      end
+    end
+  end
+
+  // Read back as written
+  for (int entry = 0; entry < IN_SPY_ENTRIES; entry += 5) begin
+    reg_read(in_spy_addr(WORDS_PER_FRAME * entry + 2, IN_SPY_WORDS - 1), data);
+  end
+endtask
+
+task automatic check_marks_overwritten(int entries, string when);
+  int          words[2];
+  logic [31:0] data;
+  words[0] = 1;
+  words[1] = IN_SPY_WORDS - 1;
+  for (int entry = 0; entry < entries; entry++) begin
+    for (int word = 0; word < 3; word++) begin
+      foreach (words[i]) begin
+        reg_read(in_spy_addr(WORDS_PER_FRAME * entry + word, words[i]), data);
+        if (data[31:28] !== LINK_MARKER[4*(2-word)+:4]) begin
+          fail($sformatf(
+               "input spy entry %0d word %0d lane %0d reads %08x %s, expected marker nibble %01x",
+               entry,
+               word,
+               words[i] / 2,
+               data,
+               when,
+               LINK_MARKER[4*(2-word)+:4]
+               ));
+        end
+      end
+    end
+  end
+endtask
+
+task automatic test_spy_overwrite();
+  phy.random_skews();
+  write_thresholds();
+  write_trig(0);
+  start_crossings(64);
+  start_run();
+
+  // A whole ring over written rows
+  write_marks();
+  reg_write(IN_SPY_CONFIG_ADDR, 32'h0000_0040);
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_ARM_BIT);
+  wait_crossings(30);
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_TRIGGER_BIT);
+  wait_spy_stopped(1, 0, 40);
+  check_marks_overwritten(IN_SPY_ENTRIES, "after a whole ring");
+  read_in_spy(0);
+
+  // Part of a ring: the trigger comes two crossings after arming, so entries 0 to 5 are recorded
+  write_marks();
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_ARM_BIT);
+  wait_crossings(2);
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_TRIGGER_BIT);
+  wait_spy_stopped(1, 0, 40);
+  expect_spy_status(32'h0000_0002, 32'h000F_000B, "after a ring of six crossings");
+  check_marks_overwritten(5, "after a ring of six crossings");
+  read_in_spy(0);
+  stop_run();
+endtask
+
+// ----------------------------------------------------------------------------
+// Input spy words of a lane with a CRC error
+// ----------------------------------------------------------------------------
+task automatic test_spy_crc_lane();
+  int          post;
+  int          lane;
+  int          lanes[$];
+  int          trigger_entry;
+  int          bad_entries[$];
+  logic [31:0] status;
+  frame_t      frame;
+
+  post = 6;
+  lane = NUM_LANES / 2;
+  phy.random_skews();
+  write_thresholds();
+  write_trig(0);
+  start_crossings(64);
+  start_run();
+
+  // Lane-failure trigger from one payload bit error
+  reg_write(IN_SPY_CONFIG_ADDR, 32'h0000_0002 | (32'(post) << 4));
+  reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_ARM_BIT);
+  wait_crossings(24);
+  phy.crc_faults[lane] = 1;
+  wait_spy_stopped(1, 0, 60);
+  reg_read(SPY_STATUS_ADDR, status);
+  lanes = '{0, lane};
+  read_in_spy_lanes(lanes);
+
+  // The trigger crossing is IN_POST crossings before the newest entry
+  trigger_entry = (int'(status[19:16]) + IN_SPY_ENTRIES - 1 - post) % IN_SPY_ENTRIES;
+  for (int entry = 0; entry < IN_SPY_ENTRIES; entry++) begin
+    frame = spy_frame(entry, lane);
+    if (frame_marker(frame) !== LINK_MARKER) begin
+      fail($sformatf("input spy entry %0d lane %0d: marker %03x", entry, lane, frame_marker(frame)));
+    end
+    if ({frame[3][WORD_W-1:NIBBLE_LSB], frame[4][WORD_W-1:NIBBLE_LSB]} !== entry_tag(entry)) begin
+      fail($sformatf(
+           "input spy entry %0d lane %0d: crossing number %02x, lane 0 has %02x",
+           entry,
+           lane,
+           {frame[3][WORD_W-1:NIBBLE_LSB], frame[4][WORD_W-1:NIBBLE_LSB]},
+           entry_tag(entry)
+           ));
+    end
+    if (link_crc(frame) !== frame_crc_field(frame)) bad_entries.push_back(entry);
+  end
+  note($sformatf("lane %0d: entries with a CRC error %p, trigger entry %0d", lane, bad_entries,
+                 trigger_entry));
+  if (bad_entries.size() != 1 || bad_entries[0] != trigger_entry) begin
+    fail($sformatf(
+         "lane %0d holds frames with a CRC error in entries %p, expected entry %0d only",
+         lane,
+         bad_entries,
+         trigger_entry
+         ));
+  end
+  stop_run();
+endtask
+
+// ----------------------------------------------------------------------------
+// Arming and accept triggers against the run state
+// ----------------------------------------------------------------------------
+task automatic arm_both(logic [31:0] config_value, string when);
+  reg_write(IN_SPY_CONFIG_ADDR, config_value);
+  reg_write(OUT_SPY_CONFIG_ADDR, config_value);
+  reg_write(SPY_CONTROL_ADDR, (32'(1) << SPY_IN_ARM_BIT) | (32'(1) << SPY_OUT_ARM_BIT));
+  expect_spy_status(32'h0000_0101, 32'h0000_030B, when);
+endtask
+
+task automatic test_spy_arming();
+  int waited;
+  phy.random_skews();
+  write_thresholds();
+  write_trig(0);
+  reg_write(L1_LATENCY_ADDR, 32'd40);
+  start_crossings(64);
+
+  // Accepts in IDLE and STARTING trigger neither spy
+  arm_both(32'h0000_0041, "after arming in IDLE");
+  wait_crossings(4);
+  timing.accept_request = 1;
+  wait_crossings(20);
+  expect_spy_status(32'h0000_0101, 32'h0000_030B, "after an accept in IDLE");
+  wait_boundary();
+  wait_crossings(2);
+  reg_write(CONTROL_ADDR, 32'(1) << CONTROL_START_BIT);
+  if (timing.state != RUN_STARTING) fail("testbench run state is not STARTING after START");
+  timing.accept_request = 1;
+  wait_crossings(20);
+  expect_spy_status(32'h0000_0101, 32'h0000_030B, "after an accept in STARTING");
+
+  // A taken accept triggers both
+  waited = 0;
+  while (timing.state != RUN_RUNNING && waited < 200) begin
+    wait_crossings(1);
+    waited++;
+  end
+  wait_crossings(2);
+  reg_expect(STATUS_ADDR, 32'(RUN_RUNNING), 32'h3);
+  reg_write(CONTROL_ADDR, 32'(1) << CONTROL_CLEAR_BIT);
+  events_at_clear = ro.events;
+  gt.arm();
+  timing.accept_request = 1;
+  wait_spy_stopped(1, 1, 60);
+  read_in_spy(0);
+  read_out_spy(0);
+  drain_readout();
+
+  // Arming again clears both triggered bits
+  arm_both(32'h0000_0040, "after arming two triggered spies");
+  wait_crossings(20);
+  expect_spy_status(32'h0000_0101, 32'h0000_030B, "20 crossings after arming without sources");
+  reg_write(SPY_CONTROL_ADDR, (32'(1) << SPY_IN_TRIGGER_BIT) | (32'(1) << SPY_OUT_TRIGGER_BIT));
+  wait_spy_stopped(1, 1, 60);
+  read_in_spy(0);
+  read_out_spy(0);
+
+  // Accepts in STOPPING and IDLE trigger neither spy
+  arm_both(32'h0000_0041, "after arming in RUNNING");
+  reg_write(CONTROL_ADDR, 32'(1) << CONTROL_STOP_BIT);
+  timing.accept_request = 1;
+  wait_crossings(8);
+  expect_spy_status(32'h0000_0101, 32'h0000_030B, "after an accept in STOPPING");
+  wait_boundary();
+  wait_crossings(2);
+  reg_expect(STATUS_ADDR, 32'(RUN_IDLE), 32'h3);
+  timing.accept_request = 1;
+  wait_crossings(20);
+  expect_spy_status(32'h0000_0101, 32'h0000_030B, "after an accept in IDLE");
+  reg_write(SPY_CONTROL_ADDR, (32'(1) << SPY_IN_TRIGGER_BIT) | (32'(1) << SPY_OUT_TRIGGER_BIT));
+  wait_spy_stopped(1, 1, 60);
+  read_in_spy(0);
+  read_out_spy(0);
+  check_readout_counters(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// PRDATA on writes and refused reads over the whole register map
+// ----------------------------------------------------------------------------
+// Every write below goes to an address that holds a value other than 0 where it
+// holds one, so a write that returns the register contents shows.
+task automatic register_walk();
+  logic [REG_ADDR_W-1:0] last_lane;
+  logic [REG_ADDR_W-1:0] unmapped[$];
+  last_lane = lane_reg(NUM_LANES - 1, 20'h0);
+
+  // Control and status
+  port_access(1, ID_ADDR, 32'hFFFF_FFFF);
+  port_access(1, CONTROL_ADDR, 32'(1) << CONTROL_CLEAR_BIT);
+  port_access(1, CONTROL_ADDR, 32'(1) << CONTROL_START_BIT, 4'h0);
+  port_access(1, STATUS_ADDR, 32'h3);
+  port_access(1, ORBIT_LENGTH_ADDR, 32'd64);
+  port_access(1, ORBIT_LENGTH_ADDR, 32'd8);
+  port_access(1, STROBE_CONFIRM_ADDR, 32'd3);
+  port_access(1, STROBE_CONFIRM_ADDR, 32'd0);
+  for (int addr = int'(BCN_ADDR); addr <= int'(ORBIT_ERRORS_ADDR); addr += 4) begin
+    port_access(1, REG_ADDR_W'(addr), 32'h5A5A_5A5A);
+  end
+
+  // Readout
+  port_access(1, RO_STATUS_ADDR, 32'h1F);
+  port_access(1, RO_LOST_ADDR, 32'h1);
+  port_access(1, RO_EVENTS_ADDR, 32'h1);
+
+  // Spy control
+  port_access(1, SPY_CONTROL_ADDR, 32'h0);
+  port_access(1, PLAYBACK_ADDR, 32'h0);
+  port_access(1, IN_SPY_CONFIG_ADDR, 32'h0ABC_0040);
+  port_access(1, OUT_SPY_CONFIG_ADDR, 32'h0ABC_0040);
+  port_access(1, SPY_STATUS_ADDR, 32'h1);
+
+  // Lane registers
+  port_access(1, lane_reg(0, LANE_STATUS_OFS), 32'h2);
+  for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4) begin
+    port_access(1, last_lane + REG_ADDR_W'(offset), 32'hFFFF);
+  end
+
+  // Physics scalars, in range and out of range
+  port_access(1, BCN_OFFSET_ADDR, 32'd0);
+  port_access(1, BCN_OFFSET_ADDR, 32'd16);
+  port_access(1, ALIGN_LATENCY_ADDR, 32'(ALIGN_LATENCY_RESET));
+  port_access(1, ALIGN_LATENCY_ADDR, 32'd27);
+  port_access(1, LANE_ENABLE0_ADDR, 32'hFFFF_FFFF);
+  port_access(1, LANE_ENABLE1_ADDR, 32'hFFFF_FFFF);
+  port_access(1, LOCK_GOOD_ADDR, 32'(LOCK_GOOD_RESET));
+  port_access(1, LOCK_BAD_ADDR, 32'd0);
+  port_access(1, BCN_ERR_LIMIT_ADDR, 32'(BCN_ERR_LIMIT_RESET));
+  port_access(1, EG_SEED_THRESHOLD_ADDR, 32'd12);
+  port_access(1, EG_HAD_FRACTION_ADDR, 32'd36);
+  port_access(1, EG_ISO_FRACTION_ADDR, 32'd36);
+  port_access(1, JET_SEED_THRESHOLD_ADDR, 32'd24);
+  port_access(1, PU_THRESHOLD_ADDR, 32'd10);
+  port_access(1, HT_THRESHOLD_ADDR, 32'h0002_0000);
+  port_access(1, HT_THRESHOLD_ADDR, 32'd40);
+  port_access(1, HT_THRESHOLD_ADDR, 32'h0000_FFFF, 4'h0);
+  port_access(1, L1_LATENCY_ADDR, 32'd60);
+  port_access(1, L1_LATENCY_ADDR, 32'd501);
+  port_access(1, READOUT_WINDOW_ADDR, 32'h5);
+  port_access(1, READOUT_WINDOW_ADDR, 32'h6);
+
+  // Calibration, COS and SIN
+  port_access(1, CAL_BASE, (32'd2 << CAL_PEDESTAL_LSB) | (32'd66 << CAL_GAIN_LSB));
+  port_access(1, CAL_BASE + 20'h4, 32'(GAIN_RESET) << CAL_GAIN_LSB);
+  port_access(1, CAL_BASE + REG_ADDR_W'(8 * NUM_TOWERS - 4), 32'd65 << CAL_GAIN_LSB);
+  port_access(1, TRIG_BASE, 32'h0000_07FF);
+  port_access(1, TRIG_BASE + 20'h4, 32'hFFFF_F801);
+  port_access(1, TRIG_BASE + REG_ADDR_W'(8 * CORE_PHI - 4), 32'h0000_0400);
+
+  // Spy windows
+  port_access(1, in_spy_addr(0, 0), 32'h1357_9BDF);
+  port_access(1, in_spy_addr(IN_SPY_ENTRIES * WORDS_PER_FRAME - 1, IN_SPY_WORDS - 1),
+              32'h2468_ACE0);
+  port_access(1, out_spy_addr(0, 0), 32'h0F1E_2D3C);
+  port_access(1, out_spy_addr(OUT_SPY_ENTRIES * WORDS_PER_FRAME - 1, OUT_SPY_WORDS - 1),
+              32'h4B5A_6978);
+
+  // Addresses outside the map, written and read
+  unmapped = '{
+      20'h00028,
+      20'h000FC,
+      20'h0010C,
+      20'h00214,
+      20'h00300,
+      lane_reg(0, 20'h18),
+      lane_reg(NUM_LANES, LANE_STATUS_OFS),
+      20'h01004,
+      20'h01058,
+      20'h0108C,
+      20'h01144,
+      20'h01188,
+      CAL_BASE + REG_ADDR_W'(8 * NUM_TOWERS),
+      TRIG_BASE + REG_ADDR_W'(8 * CORE_PHI),
+      20'h05000,
+      20'h30000,
+      in_spy_addr(IN_SPY_ENTRIES * WORDS_PER_FRAME, 0),
+      in_spy_addr(0, IN_SPY_WORDS),
+      out_spy_addr(OUT_SPY_ENTRIES * WORDS_PER_FRAME, 0),
+      20'h70000,
+      20'hFFFFC
+  };
+  foreach (unmapped[i]) begin
+    port_access(1, unmapped[i], 32'hFFFF_FFFF);
+    port_access(0, unmapped[i]);
+  end
+endtask
+
+task automatic test_prdata();
+  phy.random_skews();
+  start_crossings(64);
+
+  // Every region in IDLE, then in RUNNING where the physics writes are refused
+  register_walk();
+  start_run();
+  register_walk();
+  port_access(1, CONTROL_ADDR, 32'(1) << CONTROL_START_BIT);
+
+  // Spy windows of armed spies
+  arm_both(32'h0000_0040, "after arming in RUNNING");
+  port_access(0, in_spy_addr(5, 0));
+  port_access(1, in_spy_addr(5, 0), 32'h1111_2222);
+  port_access(0, out_spy_addr(7, 3));
+  port_access(1, out_spy_addr(7, 3), 32'h3333_4444);
+  port_access(1, PLAYBACK_ADDR, 32'h1);
+  port_access(1, SPY_CONTROL_ADDR, (32'(1) << SPY_IN_TRIGGER_BIT) | (32'(1) << SPY_OUT_TRIGGER_BIT));
+  wait_spy_stopped(1, 1, 60);
+  port_access(1, in_spy_addr(5, 0), 32'h5555_6666);
+  reg_expect(in_spy_addr(5, 0), 32'h5555_6666);
+  stop_run();
+  port_access(1, CONTROL_ADDR, 32'(1) << CONTROL_STOP_BIT);
+  if (prdata_checked < 150) fail($sformatf("only %0d accesses had PRDATA checked", prdata_checked));
+endtask
