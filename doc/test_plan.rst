@@ -184,7 +184,48 @@ of the latency buffer. Accepts also arrive at random throughout. The reference
 model checks every output frame and event, and the testbench reads back the
 lane counters of each error.
 
-5. Results
+5. Spy, Playback and Register Scenarios
+=======================================
+
+The spy and playback rules of the specification, and its rule for PRDATA on
+writes and refused reads, are checked by the top-level tests below. The
+reference model compares every spy word that it can predict, every played
+crossing and every output frame, and the testbench makes the checks named in
+the third column on its own.
+
+.. table:: Spy, playback and register tests
+
+   =========================  =======  ===============================================  =======================================
+   Make target                Build    Testbench checks                                 Cover points hit
+   =========================  =======  ===============================================  =======================================
+   ``top-spy``                small    Armed and triggered bits for every trigger       ``cp_spy_in_*``, ``cp_spy_out_*``,
+                                       source, refused window accesses while armed      ``cp_pslverr_out_window``
+   ``top-spy_default``        default  As ``top-spy``                                   As ``top-spy``
+   ``top-playback``           small    32 played frames against the captured ones       ``cp_playback_start``,
+                                                                                        ``cp_playback_bcn``,
+                                                                                        ``cp_playback_stop``,
+                                                                                        ``cp_pslverr_arm_in_playback``
+   ``top-playback_default``   default  As ``top-playback``                              As ``top-playback``
+   ``top-playback_reset``     small    Played frames before a core reset in             ``cp_pslverr_core_reset``,
+                                       mid-playback and after it from rows written      ``cp_playback_start``
+                                       again, PSLVERR and PRDATA 0 within eight wait
+                                       states during the reset, an access in the
+                                       first cycle after the release
+   ``top-spy_overwrite``      small    Marker nibbles in place of APB-written rows      ``cp_spy_in_command``
+                                       after a whole ring and after six crossings
+   ``top-spy_crc_lane``       small    The frame with the wrong CRC, its marker and     ``cp_spy_in_lane_failure``,
+                                       crossing number, in the trigger entry only       ``cp_lane_crc``
+   ``top-spy_arming``         small    No trigger from accepts in IDLE, STARTING and    ``cp_spy_in_accept``,
+                                       STOPPING, triggered bits cleared by arming       ``cp_spy_out_accept``
+   ``top-prdata``             small    PRDATA 0 on writes to every address region and   ``cp_pslverr_unmapped``,
+                                       on refused reads, in IDLE and RUNNING            ``cp_pslverr_read_only``,
+                                                                                        ``cp_pslverr_range``
+   =========================  =======  ===============================================  =======================================
+
+The cover points in the last column were read from the coverage data of each
+test run with ``SEED=1``.
+
+6. Results
 ==========
 
 The figures below were measured with the make target named in the first column.
@@ -194,11 +235,11 @@ The figures below were measured with the make target named in the first column.
    ===================  ==================================================================
    Target               Result
    ===================  ==================================================================
-   make test            Not yet measured in full, see section 6
-   make coverage        Not yet measured in full, see section 6
+   make test            Not yet measured in full, see section 7
+   make coverage        Not yet measured in full, see section 7
    ===================  ==================================================================
 
-6. Open Items
+7. Open Items
 =============
 
 The full ``make test`` and ``make coverage`` runs have not yet been measured.
