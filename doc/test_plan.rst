@@ -206,10 +206,10 @@ the third column on its own.
                                                                                         ``cp_playback_stop``,
                                                                                         ``cp_pslverr_arm_in_playback``
    ``top-playback_default``   default  As ``top-playback``                              As ``top-playback``
-   ``top-playback_reset``     small    Played frames before a core reset in             ``cp_pslverr_core_reset``,
-                                       mid-playback and after it from rows written      ``cp_playback_start``
-                                       again, PSLVERR and PRDATA 0 within eight wait
-                                       states during the reset, an access in the
+   ``top-playback_reset``     small    Played frames before a core reset in             Not measured
+                                       mid-playback and after it from rows written
+                                       again, PSLVERR after at most eight wait states
+                                       and PRDATA 0 during the reset, an access in the
                                        first cycle after the release
    ``top-spy_overwrite``      small    Marker nibbles in place of APB-written rows      ``cp_spy_in_command``
                                        after a whole ring and after six crossings
@@ -217,13 +217,15 @@ the third column on its own.
                                        crossing number, in the trigger entry only       ``cp_lane_crc``
    ``top-spy_arming``         small    No trigger from accepts in IDLE, STARTING and    ``cp_spy_in_accept``,
                                        STOPPING, triggered bits cleared by arming       ``cp_spy_out_accept``
-   ``top-prdata``             small    PRDATA 0 on writes to every address region and   ``cp_pslverr_unmapped``,
-                                       on refused reads, in IDLE and RUNNING            ``cp_pslverr_read_only``,
-                                                                                        ``cp_pslverr_range``
+   ``top-prdata``             small    PRDATA 0 on writes to every address region and   None recorded, because the test fails
+                                       on refused reads, in IDLE and RUNNING            and a failed run writes no coverage
+                                                                                        data
    =========================  =======  ===============================================  =======================================
 
 The cover points in the last column were read from the coverage data of each
-test run with ``SEED=1``.
+test run with ``SEED=1``. ``top-prdata`` fails on the design, because a write to
+a calibration word returns PRDATA other than 0, and it is listed as a known
+issue.
 
 6. Results
 ==========
