@@ -206,8 +206,8 @@ the third column on its own.
                                                                                         ``cp_playback_stop``,
                                                                                         ``cp_pslverr_arm_in_playback``
    ``top-playback_default``   default  As ``top-playback``                              As ``top-playback``
-   ``top-playback_reset``     small    Played frames before a core reset in             Not measured
-                                       mid-playback and after it from rows written
+   ``top-playback_reset``     small    Played frames before a core reset in             ``cp_pslverr_core_reset``,
+                                       mid-playback and after it from rows written      ``cp_playback_start``
                                        again, PSLVERR after at most eight wait states
                                        and PRDATA 0 during the reset, an access in the
                                        first cycle after the release

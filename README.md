@@ -114,7 +114,6 @@ APB transfer equal (`make gate-top`, seeds 1 and 2, zero delay).
 - Of the 30 drawn mutants (deliberate test bugs, `dv/mutants/mutants.tsv`), 20 are caught by tests or a property check and 7 are proved equivalent by k-induction in `make mutants`. Rows 10 and 31 are waived as equivalent (row 31 changes a latency function at an argument that no call uses). Row 5 survives: it is equivalent up to a rotation of a lane's four frame slots, which the register-matching proof cannot show. The proofs start registers that have no reset at 0 in both copies and run the calibration and spy at the small build (`dv/mutants/README.rst`).
 - Toggle coverage is not collected. The halo-maximum cover point of the e/gamma finder covers only the halo rows above and below the core, and there is no halo-maximum point for jets.
 - `make top-prdata` fails. A successful write to a calibration word returns PRDATA 0x00010000 (the reset value of the word) where the register access rules require 0. It was seen with `SEED=1` on the small build at 0x02000, 0x02004 and 0x025FC in IDLE. Every other write of the test, every refused write and every refused read returned 0.
-- `make top-playback_reset` was last run with a limit of nine `pclk_i` cycles for an access while the core is in reset, and it failed only on that limit (ten cycles, which is eight wait states). The limit is now ten cycles, and the test has not been run again with it. The reference model passes on that run.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. The input spy words of a lane with a marker error are not compared, because the specification gives the recorded words for a CRC error only. Playback across a core reset, a capture over rows written by APB, a CRC-error lane in the input spy, arming and accept triggers, and the PRDATA rule are tested on the small build only. The reference model checks PRDATA on refused reads, but PRDATA on writes is checked only by the testbench in `top-prdata` and `top-playback_reset`.
 - CI is still slower than its half-hour aim here. The scenario tasks of the top-level testbench are methods of a class, so Verilator compiles each as its own function, and the default top-level model builds in about 10 minutes with two jobs on a loaded machine (down from about 50). A full `.ci/run` on a clean clone with `JOBS=4` took 62 minutes beside four layout runs (model builds 28 minutes, tests 4.4 minutes), so it was not timed on an idle or a two-core machine. The swept models are still built without optimization.
 - In the corner test, the late lane's alignment-error count is checked against a range of about five crossings, because the specification gives no delay from a crossing's read to the counter register. Its relock crossing assumes that the receiver finds no false marker in the three word windows after the lock drop, which has a small data-dependent chance. Its crossing-number and unlock counts, and the crossing-number count of lane 13, are checked as at least one.
