@@ -372,7 +372,7 @@ def test_spy():
     check.check(arming_with(ring_reads(73), (73 - 15 - 17) % 16), crossings, 0, word, failed)
     expect("ring ending eight crossings late is caught", check.failures, 3)
 
-    # Only a taken accept triggers: the accept of crossing 70 outside RUNNING is skipped
+    # Only an accept in RUNNING triggers: the accept of crossing 70 outside RUNNING is skipped
     arming = Arming(spy="in", epoch=0, low=1000 + 9 * 20 - 40, high=1000 + 9 * 20 - 5,
                     sources=1, post=5, bcn=0)
     crossings[70].l1a = 1
@@ -380,7 +380,7 @@ def test_spy():
     crossings[90].accept = True
     starts = SpyCheck.starts("in", crossings, 0)
     sets = check.trigger_candidates(arming, crossings, starts, 17, failed)
-    expect("accept trigger only from the taken accept", sets, [{90 - 4, 90 - 3}])
+    expect("accept trigger only from the accept in RUNNING", sets, [{90 - 4, 90 - 3}])
     crossings[70].l1a = 0
     crossings[90].l1a = 0
     crossings[90].accept = False
@@ -393,7 +393,7 @@ def test_spy():
            tracker.status(spy_transfer(2, 2100, 0x00210, 0x00000101), 0), None)
     expect("triggered bit right after arming is caught",
            tracker.status(spy_transfer(3, 2200, 0x00210, 0x00000103), 0) is not None, True)
-    expect("output spy stopped without a taken accept is caught",
+    expect("output spy stopped without an accept in RUNNING is caught",
            tracker.status(spy_transfer(4, 9000, 0x00210, 0x00000201), 0) is not None, True)
 
     # Playback from crossing 100: word w of entry e at phase w + 2

@@ -169,7 +169,8 @@ class SpyTracker:
     def may_have_triggered(self, spy, cycle):
         """False when no trigger of the current arming can have come by cycle.
 
-        Arming clears the triggered bit, and only an accept that is taken triggers.
+        Arming clears the triggered bit, and only an accept in RUNNING triggers,
+        whether or not the derandomizer had a slot for it.
         """
         arming = self.current[spy]
         if arming is None or not arming.armed:
@@ -192,8 +193,8 @@ class SpyTracker:
             state = self.armed(spy, transfer.cycle)
             if state != "no" and not self.may_have_triggered(spy, transfer.cycle):
                 if not armed or data >> TRIGGERED_BIT[spy] & 1:
-                    return (f"{spy} spy armed and not triggered (no command and no taken "
-                            f"accept since the arming)")
+                    return (f"{spy} spy armed and not triggered (no command and no "
+                            f"accept in RUNNING since the arming)")
                 continue
             if state == "yes" and not armed:
                 return f"{spy} spy armed (stopped before its trigger and post-trigger crossings)"
@@ -248,7 +249,7 @@ class SpyCheck:
             sets.append(set(range(self.recorded_at(starts, low),
                                   self.recorded_at(starts, high) + 2)))
         if arming.sources & SOURCE_ACCEPT:
-            # Only a taken accept triggers, and one of undecided run state may or may not
+            # Only an accept in RUNNING triggers, and one of undecided run state may or may not
             found = set()
             for crossing in crossings:
                 if crossing.cycle > arming.low and (crossing.accept or crossing.optional):

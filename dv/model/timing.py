@@ -324,7 +324,7 @@ class Timeline:
         self.state_changes.append((cycle, state))
 
     def accepts_taken(self, low, high):
-        """Whether a crossing with phase 0 in cycles low+1..high took an accept."""
+        """Whether a crossing with phase 0 in cycles low+1..high had an accept in RUNNING."""
         for crossing in reversed(self.epoch.crossings):
             if crossing.cycle <= low:
                 break

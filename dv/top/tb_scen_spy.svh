@@ -460,7 +460,7 @@ task automatic test_spy_arming();
   wait_crossings(20);
   expect_spy_status(32'h0000_0101, 32'h0000_030B, "after an accept in STARTING");
 
-  // A taken accept triggers both
+  // An accept in RUNNING triggers both
   waited = 0;
   while (timing.state != RUN_RUNNING && waited < 200) begin
     wait_crossings(1);
