@@ -471,6 +471,7 @@ class Checker:
 
         readout = ReadoutCheck(self.records)
         readout.run(timeline.epochs, self.logs.ro_words)
+        readout.check_status(timeline.epochs, self.logs.apb)
 
         self.counters.timing_errors(timeline.error_events)
         for epoch in timeline.epochs:
@@ -514,6 +515,8 @@ class Checker:
                   f"{readout.dropped} dropped, {readout.optional_taken} of "
                   f"{readout.optional} with undecided run state taken, "
                   f"{readout.events_compared} events, {readout.records_compared} records compared")
+            print(f"derandom   peak {readout.peak} slots held, {readout.status_checked} "
+                  f"RO_STATUS reads checked")
             for reason, count in sorted(readout.records_skipped.items()):
                 print(f"  record not compared {count:6d}  {reason}")
             if readout.lost_at_reset or readout.cut_at_reset:

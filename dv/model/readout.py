@@ -5,12 +5,18 @@
 from config import DERAND_SLOTS, RECORD_WORDS, SEQ_MOD
 from frames import record_field
 
+RO_STATUS_ADDR = 0x00100
+BUSY_FREE_SLOTS = 4
+
 HEADER_WORDS = 2
 DROP_COUNT_MAX = 4095
 EVENT_MOD      = 1 << 32
 
 # A slot freed by a last word in cycle x serves an accept of phase-0 cycle c when x <= c + 2
 FREE_LEAD = 2
+
+# RO_STATUS shows a slot taken by an accept of phase-0 cycle c from c + 3
+TAKEN_SHOWN = 3
 
 
 def split_events(ro_words):
@@ -42,6 +48,9 @@ class ReadoutCheck:
         self.optional_taken = 0
         self.drop_cycles = {}
         self.sent_cycles = {}
+        self.held = {}
+        self.peak = 0
+        self.status_checked = 0
 
     def fail(self, crossing, field, expected, seen):
         self.failures += 1
@@ -100,6 +109,7 @@ class ReadoutCheck:
                 continue
 
             self.taken += 1
+            self.held.setdefault(epoch.number, []).append(crossing.cycle + TAKEN_SHOWN)
             if pointer >= len(events):
                 freed.append(None)
                 if epoch.stop_is_reset:
@@ -121,6 +131,9 @@ class ReadoutCheck:
         for event in events[pointer:]:
             self.fail(None, f"event at cycle {event[0][0]}", "no event",
                       f"event {event[0][1] & 0xFFFFFFFF} with no accept")
+        self.held[epoch.number] = sorted(
+            [(cycle, 1) for cycle in self.held.get(epoch.number, [])] +
+            [(f + 1, -1) for f in freed if f is not None])
 
         # EVENT_COUNT after each crossing
         count = 0
@@ -130,6 +143,48 @@ class ReadoutCheck:
             if crossing.event >= 0:
                 count = (crossing.event + 1) % EVENT_MOD
             crossing.event_count = count
+
+    # ------------------------------------------------------------------------
+    # Derandomizer occupancy and RO_STATUS reads
+    # ------------------------------------------------------------------------
+    def occupancy(self, epoch):
+        """Slots held from each change on, as (cycle, held) in cycle order."""
+        steps = []
+        held = 0
+        for cycle, change in self.held.get(epoch.number, []):
+            held += change
+            if steps and steps[-1][0] == cycle:
+                steps[-1] = (cycle, held)
+            else:
+                steps.append((cycle, held))
+        return steps
+
+    def check_status(self, epochs, transfers):
+        for epoch in epochs:
+            steps = self.occupancy(epoch)
+            self.peak = max([self.peak] + [held for _, held in steps])
+            reads = [t for t in transfers if not t.write and t.err == "0"
+                     and t.addr & ~3 == RO_STATUS_ADDR
+                     and epoch.release <= t.setup and t.cycle < epoch.stop]
+            index = 0
+            before = 0
+            for transfer in sorted(reads, key=lambda t: t.setup):
+                while index < len(steps) and steps[index][0] <= transfer.setup:
+                    before = steps[index][1]
+                    index += 1
+                values = {before}
+                ahead = index
+                while ahead < len(steps) and steps[ahead][0] <= transfer.cycle:
+                    values.add(steps[ahead][1])
+                    ahead += 1
+                self.status_checked += 1
+                free = transfer.data & 0x1F
+                busy = transfer.data >> 5 & 1
+                if (DERAND_SLOTS - free not in values or transfer.data >> 6
+                        or busy != (free < BUSY_FREE_SLOTS)):
+                    self.fail(None, f"apb.log line {transfer.line} RO_STATUS",
+                              "/".join(f"{DERAND_SLOTS - v} free" for v in sorted(values)),
+                              f"{transfer.data:08x}")
 
     def compare(self, epoch, crossing, event):
         physics = crossing.physics
