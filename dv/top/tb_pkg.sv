@@ -47,6 +47,8 @@ package tb_pkg;
     int     pre;
     int     post;
     longint cycle;
+    int     window_bcn[3];
+    longint window_orbit[3];
   } accept_t;
 
   longint cycle = 0;

@@ -20,6 +20,7 @@ class tb_ro_sink;
   longint          dropped_reported;
   longint          busy_cycles;
   longint          first_busy            = -1;
+  longint          last_end              = -1;
   bit              busy_now;
 
   function new(tb_timing source);
@@ -54,6 +55,7 @@ class tb_ro_sink;
       words_taken++;
       words.push_back(tdata);
       if (tlast === 1'b1) begin
+        last_end = c;
         check_event();
         words.delete();
       end
@@ -128,7 +130,8 @@ class tb_ro_sink;
     end
 
     // Record labels, oldest first
-    for (int record = 0; record < pre + post + 1 && words.size() == length; record++) begin
+    for (int record = 0; record < pre + post + 1 && record <= accept.pre + accept.post &&
+                         words.size() == length; record++) begin
       logic [63:0] label;
       logic [63:0] mask_word;
       logic [63:0] flag_word;
@@ -140,22 +143,22 @@ class tb_ro_sink;
         fail($sformatf(
              "event %0d record %0d: sequence %0d, expected %0d", number, record, label[52:44], seq
              ));
-      if (int'(label[11:0]) != timing.hist_bcn[seq]) begin
+      if (int'(label[11:0]) != accept.window_bcn[record]) begin
         fail($sformatf(
              "event %0d record %0d: data BCN %0d, expected %0d",
              number,
              record,
              label[11:0],
-             timing.hist_bcn[seq]
+             accept.window_bcn[record]
              ));
       end
-      if (longint'(label[43:12]) != timing.hist_orbit[seq]) begin
+      if (longint'(label[43:12]) != accept.window_orbit[record]) begin
         fail($sformatf(
              "event %0d record %0d: data orbit %0d, expected %0d",
              number,
              record,
              label[43:12],
-             timing.hist_orbit[seq]
+             accept.window_orbit[record]
              ));
       end
       if (label[63:53] !== '0 || mask_word[63:36] !== '0 || flag_word[63:6] !== '0) begin

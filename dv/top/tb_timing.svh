@@ -310,6 +310,15 @@ class tb_timing;
     accept.pre          = int'(active.pre);
     accept.post         = int'(active.post);
     accept.cycle        = next_cycle;
+
+    // Window labels are kept with the accept, because an event that waits
+    // long in the derandomizer ends after its rows have been reused.
+    for (int record = 0; record <= accept.pre + accept.post; record++) begin
+      int row;
+      row                         = (accept.seq_t - accept.pre + record + SEQ_COUNT) % SEQ_COUNT;
+      accept.window_bcn[record]   = hist_bcn[row];
+      accept.window_orbit[record] = hist_orbit[row];
+    end
     if (hist_crossing[accept.seq_t] < 0 ||
         hist_crossing[accept.seq_t] != crossings - longint'(active.l1_latency)) begin
       fail($sformatf(
