@@ -474,6 +474,8 @@ task automatic test_readout();
   stop_run();
 endtask
 
+`include "tb_scen_soak.svh"
+
 task automatic test_derand_full();
   int accepts;
   reg_write(READOUT_WINDOW_ADDR, 32'h8);

@@ -310,6 +310,8 @@ module tb_top;
       "lanes", "bcn_offset", "timing", "derand_full": max_cycles = 20000;
       "resets": max_cycles = 30000;
       "readout": max_cycles = 60000;
+      "soak": max_cycles = 1000000;
+      "soak_dense": max_cycles = 60000;
       "accuracy": max_cycles = 120000;
       "corners": max_cycles = 30000;
       default: begin
@@ -330,6 +332,8 @@ module tb_top;
       "lanes":          scenario.test_lanes();
       "bcn_offset":     scenario.test_bcn_offset();
       "readout":        scenario.test_readout();
+      "soak":           scenario.test_soak(0, 100000);
+      "soak_dense":     scenario.test_soak(1, 4096);
       "derand_full":    scenario.test_derand_full();
       "timing":         scenario.test_timing();
       "resets":         scenario.test_resets();

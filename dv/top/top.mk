@@ -69,3 +69,14 @@ top-$(1): $(if $(RUN_ONLY),,$(BUILD)/top/$(2)/Vtb_top)
 endef
 
 $(foreach test,$(TOP_TEST_NAMES),$(eval $(call TOP_TEST_RULE,$(test),$(or $(TOP_CONFIG_$(test)),default))))
+
+# ----------------------------------------------------------------------------
+# Readout soaks: the dense one joins make test, the long one runs alone
+# ----------------------------------------------------------------------------
+TOP_SOAK_NAMES := soak soak_dense
+TOP_SIM_TESTS  += top-soak_dense
+TOP_TESTS      += top-soak_dense
+
+.PHONY: $(addprefix top-,$(TOP_SOAK_NAMES))
+
+$(foreach test,$(TOP_SOAK_NAMES),$(eval $(call TOP_TEST_RULE,$(test),default)))
