@@ -48,6 +48,21 @@ function automatic void corner_halo();
   phy.had[HALO][HALO+27] = 10'd300;
 endfunction
 
+// 3x3 sums peaking in the halo row or column next to the core, one on each
+// side, each more than a jet window away from the others
+function automatic void corner_jet_halo();
+  int centre_eta[4];
+  int centre_phi[4];
+  centre_eta = '{HALO - 1, ETA - HALO, HALO + 5, HALO + 10};
+  centre_phi = '{HALO + 6, HALO + 24, HALO - 1, PHI - HALO};
+  corner_clear();
+  for (int side = 0; side < 4; side++) begin
+    corner_block(centre_eta[side] - 1, centre_phi[side] - 1, 3, 3, 10'd40, 10'd20);
+    phy.em[centre_eta[side]][centre_phi[side]]  = 10'd200;
+    phy.had[centre_eta[side]][centre_phi[side]] = 10'd100;
+  end
+endfunction
+
 // Saturated front ends in single towers, then in every tower
 function automatic void corner_saturated(bit everywhere);
   corner_clear();
@@ -183,6 +198,8 @@ task automatic test_corners();
   corner_plateaus();
   wait_crossings(6);
   corner_halo();
+  wait_crossings(6);
+  corner_jet_halo();
   wait_crossings(6);
   corner_saturated(0);
   wait_crossings(6);

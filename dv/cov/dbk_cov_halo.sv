@@ -1,0 +1,208 @@
+// ============================================================================
+// dbk_cov_halo.sv : halo maxima of both finders on every side
+// ============================================================================
+
+module dbk_cov_halo
+  import dbk_pkg::*;
+  import dbk_jet_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Row-group stream into the finders
+    input logic                     rows_valid_i,
+    input logic       [GROUP_W-1:0] rows_group_i,
+    input logic                     rows_flush_i,
+    input row_group_t               rows_i,
+
+    // Active seed thresholds
+    input logic [      ET_W-1:0] eg_threshold_i,
+    input logic [SEED_SUM_W-1:0] jet_threshold_i
+);
+
+  localparam int S3_W = TOTAL_W + 4;
+  localparam int TOP = HALO - 1;
+  localparam int BOTTOM = ETA - HALO;
+  localparam int LEFT = HALO - 1;
+  localparam int RIGHT = PHI - HALO;
+
+  typedef enum int {
+    SIDE_ABOVE,
+    SIDE_BELOW,
+    SIDE_LEFT,
+    SIDE_RIGHT
+  } side_e;
+
+  // ==========================================================================
+  // Tower array of one crossing, collected from the row groups
+  // ==========================================================================
+  logic [ET_W-1:0] em_q   [ETA][PHI];
+  logic [ET_W-1:0] had_q  [ETA][PHI];
+  logic            full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= rows_valid_i && !rows_flush_i && int'(rows_group_i) == NUM_GROUPS - 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rows_valid_i && !rows_flush_i && int'(rows_group_i) < NUM_GROUPS) begin
+      for (int k = 0; k < ROWS_PER_GROUP; k++) begin
+        for (int phi = 0; phi < PHI; phi++) begin
+          em_q[ROWS_PER_GROUP*int'(rows_group_i)+k][phi]  <= rows_i[k][phi].em;
+          had_q[ROWS_PER_GROUP*int'(rows_group_i)+k][phi] <= rows_i[k][phi].had;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ordering of the specification: larger value, then smaller raster index
+  // ==========================================================================
+  function automatic logic beats(input int value, input int eta, input int phi,
+                                 input int other_value, input int other_eta, input int other_phi);
+    if (value != other_value) return value > other_value;
+    return eta * PHI + phi < other_eta * PHI + other_phi;
+  endfunction
+
+  function automatic int em_at(input int eta, input int phi);
+    if (eta < 0 || eta >= ETA || phi < 0 || phi >= PHI) return 0;
+    return int'(em_q[eta][phi]);
+  endfunction
+
+  function automatic int s3_at(input int eta, input int phi);
+    int sum;
+    sum = 0;
+    for (int row = eta - 1; row <= eta + 1; row++) begin
+      for (int col = phi - 1; col <= phi + 1; col++) begin
+        if (row >= 0 && row < ETA && col >= 0 && col < PHI)
+          sum += int'(em_q[row][col]) + int'(had_q[row][col]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Halo position next to core position (eta, phi) on one side
+  function automatic void halo_of(input side_e side, input int index, output int eta,
+                                  output int phi, output int core_eta, output int core_phi);
+    case (side)
+      SIDE_ABOVE: begin
+        eta      = TOP;
+        phi      = HALO + index;
+        core_eta = HALO;
+        core_phi = phi;
+      end
+      SIDE_BELOW: begin
+        eta      = BOTTOM;
+        phi      = HALO + index;
+        core_eta = BOTTOM - 1;
+        core_phi = phi;
+      end
+      SIDE_LEFT: begin
+        eta      = HALO + index;
+        phi      = LEFT;
+        core_eta = eta;
+        core_phi = HALO;
+      end
+      default: begin
+        eta      = HALO + index;
+        phi      = RIGHT;
+        core_eta = eta;
+        core_phi = RIGHT - 1;
+      end
+    endcase
+  endfunction
+
+  function automatic int side_length(input side_e side);
+    return (side == SIDE_ABOVE || side == SIDE_BELOW) ? CORE_PHI : CORE_ETA;
+  endfunction
+
+  // ==========================================================================
+  // e/gamma: a halo tower that would be a seed, beside a core tower that
+  // reaches the threshold
+  // ==========================================================================
+  function automatic logic eg_halo_max(input side_e side);
+    int eta;
+    int phi;
+    int core_eta;
+    int core_phi;
+    int value;
+    logic found;
+    for (int index = 0; index < side_length(side); index++) begin
+      halo_of(side, index, eta, phi, core_eta, core_phi);
+      value = em_at(eta, phi);
+      found = value > 0 && value >= int'(eg_threshold_i) && em_at(core_eta, core_phi) > 0 &&
+          em_at(core_eta, core_phi) >= int'(eg_threshold_i);
+      for (int row = eta - 1; row <= eta + 1; row++) begin
+        for (int col = phi - 1; col <= phi + 1; col++) begin
+          if ((row != eta || col != phi) && !beats(value, eta, phi, em_at(row, col), row, col))
+            found = 1'b0;
+        end
+      end
+      if (found) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Jets: a halo position whose 3x3 sum would make it a seed
+  // ==========================================================================
+  // Positions outside the array have a sum of 0 and lose to any seed.
+  function automatic logic jet_halo_max(input side_e side);
+    int eta;
+    int phi;
+    int core_eta;
+    int core_phi;
+    int value;
+    logic found;
+    for (int index = 0; index < side_length(side); index++) begin
+      halo_of(side, index, eta, phi, core_eta, core_phi);
+      value = s3_at(eta, phi);
+      found = value > 0 && value >= int'(jet_threshold_i);
+      for (int row = eta - JET_HALF; row <= eta + JET_HALF && found; row++) begin
+        for (int col = phi - JET_HALF; col <= phi + JET_HALF && found; col++) begin
+          if ((row != eta || col != phi) && row >= 0 && row < ETA && col >= 0 && col < PHI &&
+              !beats(value, eta, phi, s3_at(row, col), row, col))
+            found = 1'b0;
+        end
+      end
+      if (found) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic [3:0] eg_hit_q;
+  logic [3:0] jet_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eg_hit_q  <= '0;
+      jet_hit_q <= '0;
+    end else if (full_q) begin
+      for (int side = 0; side < 4; side++) begin
+        eg_hit_q[side]  <= eg_halo_max(side_e'(side));
+        jet_hit_q[side] <= jet_halo_max(side_e'(side));
+      end
+    end else begin
+      eg_hit_q  <= '0;
+      jet_hit_q <= '0;
+    end
+  end
+
+  cp_eg_halo_max_left :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eg_hit_q[SIDE_LEFT]);
+  cp_eg_halo_max_right :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) eg_hit_q[SIDE_RIGHT]);
+  cp_jet_halo_max_above :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) jet_hit_q[SIDE_ABOVE]);
+  cp_jet_halo_max_below :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) jet_hit_q[SIDE_BELOW]);
+  cp_jet_halo_max_left :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) jet_hit_q[SIDE_LEFT]);
+  cp_jet_halo_max_right :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) jet_hit_q[SIDE_RIGHT]);
+
+endmodule
