@@ -58,8 +58,8 @@ to ``build/cov/uncovered.txt``, and annotated sources to ``build/cov/annotate``.
 ===============
 
 Every cover point is an SVA ``cover property`` in one of the cover modules
-``dbk_cov_data`` and ``dbk_cov_ctrl`` (``dv/cov``), which are bound into
-``dbk_top`` in both top-level models. ``make coverage`` reads the hit count
+``dbk_cov_data``, ``dbk_cov_halo`` and ``dbk_cov_ctrl`` (``dv/cov``), which
+are bound into ``dbk_top`` in both top-level models. ``make coverage`` reads the hit count
 of each point named in the first column of the tables below from the merged
 coverage data, and fails when a point is missing or was never hit.
 
@@ -80,11 +80,20 @@ The cover points of the trigger path and the readout are listed below.
    ===========================  =============================================  ==============  ================
    ``cp_eg_plateau``            An e/gamma seed with an equal EM neighbour     dbk_cov_data    top-small
                                 later in raster order (plateau, one object)
-   ``cp_eg_halo_max``           A halo tower beating its 3x3 neighbours next   dbk_cov_data    top-small
-                                to a core tower above the seed threshold
+   ``cp_eg_halo_max``           A tower in the halo row above or below the     dbk_cov_data    top-small
+                                core beating its 3x3 neighbours next to a
+                                core tower above the seed threshold
+   ``cp_eg_halo_max_left``      The same in the halo column left of the core   dbk_cov_halo    top-corners
+   ``cp_eg_halo_max_right``     The same in the halo column right of the core  dbk_cov_halo    top-corners
    ``cp_eg_saturated``          An e/gamma candidate with a saturated tower    dbk_cov_data    top-small
    ``cp_jet_plateau``           A jet seed with an equal 3x3 sum to its right  dbk_cov_data    top-small
                                 or below (plateau, one object)
+   ``cp_jet_halo_max_above``    A 3x3 sum in the halo row above the core at    dbk_cov_halo    top-corners
+                                the seed threshold that beats every sum of its
+                                jet window (a seed of the neighbouring chip)
+   ``cp_jet_halo_max_below``    The same in the halo row below the core        dbk_cov_halo    top-corners
+   ``cp_jet_halo_max_left``     The same in the halo column left of the core   dbk_cov_halo    top-corners
+   ``cp_jet_halo_max_right``    The same in the halo column right of the core  dbk_cov_halo    top-corners
    ``cp_jet_saturated``         A jet candidate with a saturated tower         dbk_cov_data    top-small
    ``cp_sums_tower_saturated``  Sum flags set by a saturated tower while the   dbk_cov_data    top-small
                                 scalar sum is in range
@@ -172,6 +181,9 @@ model holds directed tower arrays for a few crossings each, in this order:
   block of both layers), each of which must give exactly one cluster and one jet;
 * EM maxima in the halo row or column next to the core on all four sides, each
   beside a core tower one count lower, and a hadronic block in the halo;
+* four 3x3 blocks of both layers centred in the halo row or column next to the
+  core, one on each side, whose centre 3x3 sum beats every other sum of its jet
+  window, so the neighbouring chip reports a jet there and this block must not;
 * single saturated EM and hadronic towers in the core;
 * every tower saturated in both layers, which clamps every sum.
 
@@ -184,7 +196,45 @@ of the latency buffer. Accepts also arrive at random throughout. The reference
 model checks every output frame and event, and the testbench reads back the
 lane counters of each error.
 
-5. Results
+The halo cover points of ``dbk_cov_halo`` rebuild the calibrated tower array
+of each crossing from the row-group stream into the finders and apply the seed
+rules of the specification to the halo positions next to the core. The
+reference model reports objects of core seeds only, and its check of every
+output frame of these crossings shows that the design reports none at a halo
+maximum.
+
+5. Readout Soak
+===============
+
+Two tests run the readout for a long time at the accept rules of the readout
+target. ``top-soak_dense`` is part of ``make test`` and ``top-soak`` runs only
+on its own, because it takes far longer than the rest of the suite. Both use 3-crossing windows (PRE 1, POST 1), a
+readout sink ready in a random half of the cycles and accepts limited to 8 in
+any 128 crossings. They are listed below.
+
+.. table:: Readout soak tests
+
+   ==============  =====  ===========  =====================================================
+   Make target     L1     Crossings    Accepts
+   ==============  =====  ===========  =====================================================
+   top-soak        16     100,000      Random, one in 40 crossings on average
+   top-soak_dense  500    4,096        Eight in consecutive crossings, then none for 120,
+                                       the densest pattern the rules allow
+   ==============  =====  ===========  =====================================================
+
+The reference model compares every event with its accept, in order and with
+its event number, and every record with the crossing it labels, so an accept
+that is lost, duplicated or reordered fails. The testbench also checks that
+``busy_o`` is never asserted, that RO_LOST reads 0 throughout and that the
+accepts sent obey the rules. The testbench counts the derandomizer occupancy
+every cycle with the timing that the specification gives for RO_STATUS (a slot
+is held from three cycles after the phase-0 cycle of its accept to the last
+word of its event). RO_STATUS is read throughout, and each read must equal a
+value of that count during the read's APB transfer. The reference model makes
+the same check on every RO_STATUS read. The peaks of the count and of the reads
+are reported.
+
+6. Results
 ==========
 
 The figures below were measured with the make target named in the first column.
@@ -194,11 +244,11 @@ The figures below were measured with the make target named in the first column.
    ===================  ==================================================================
    Target               Result
    ===================  ==================================================================
-   make test            Not yet measured in full, see section 6
-   make coverage        Not yet measured in full, see section 6
+   make test            Not yet measured in full, see section 7
+   make coverage        Not yet measured in full, see section 7
    ===================  ==================================================================
 
-6. Open Items
+7. Open Items
 =============
 
 The full ``make test`` and ``make coverage`` runs have not yet been measured.
@@ -207,3 +257,9 @@ unit tests ctrl, sorter_small, esums_small, jet_small and tower_cal_small. The
 default top-level model, and with it the corners scenario, and the other unit
 models were not built in that run. The points marked "no test yet" keep ``make coverage`` failing until the
 spy and playback scenarios exist.
+
+The six halo-maximum points of ``dbk_cov_halo`` were read from the coverage
+data of top-small and top-corners alone, in which each was hit. The cover
+module takes row k of the row-group stream as array row 4g + k of group g, and
+no run has yet compared the array it rebuilds with the towers that the
+testbench sent.
