@@ -207,10 +207,11 @@ maximum.
 ===============
 
 Two tests run the readout for a long time at the accept rules of the readout
-target. ``top-soak_dense`` is part of ``make test`` and ``top-soak`` runs only
-on its own, because it takes far longer than the rest of the suite. Both use 3-crossing windows (PRE 1, POST 1), a
-readout sink ready in a random half of the cycles and accepts limited to 8 in
-any 128 crossings. They are listed below.
+target. ``top-soak_dense`` is part of ``make test``, and ``top-soak`` runs only
+on its own because it takes far longer than the rest of the suite. Both use
+3-crossing windows (PRE 1, POST 1), a readout sink ready in a random half of
+the cycles and accepts limited to 8 in any 128 crossings. They are listed
+below.
 
 .. table:: Readout soak tests
 
