@@ -70,9 +70,11 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Readout: no lost accept and no busy at 1 in 40 accepts, at most 8 in 128, 3-crossing windows, sink ready half the cycles | 111 accepts in 4,200 crossings, 0 dropped, `busy_o` never asserted | `make top-readout` |
 | Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | Worst case 92% of the allowance (Ey = -12 against -11.008 at ET = 78) | `make top-accuracy` |
 | All other outputs bit-exact to the reference model | Every compared frame, event and record equal | every `top-*` |
+| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,488 accepts (densest 8 in 128), 2,488 events in accept order and equal to the model, RO_LOST 0 on every read, `busy_o` never asserted, peak occupancy 5 slots (testbench count, 20,152 RO_STATUS reads and the model), sink ready in 49.95% of cycles; on a loaded machine the simulation took 43 minutes and the model check 29 minutes and 5.4 GB | `make top-soak` |
+| Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model); 2 minutes | `make top-soak_dense` | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test | `make lint`, `make elab`, `make test` (`sweep-top-*`) |
-| Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.4% of branches; all 50 cover points of the test plan hit | `make coverage` |
+| Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.4% of branches; all 50 cover points of the test plan hit (before the six halo-maximum points were added, which `top-small` and `top-corners` hit) | `make coverage` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, slow corner for setup and fast
 corner for hold, 2778 ps clock) is described in `syn/README.rst`.
@@ -112,7 +114,8 @@ APB transfer equal (`make gate-top`, seeds 1 and 2, zero delay).
 - The first output word leaves 32 cycles after T0, one cycle past the architecture's budget row (T0+31), because the formatter needs its results three cycles before word 0. The jet sorter finishes at T0+27 against a budget of T0+26. Both are within the 45-cycle limit.
 - The bridge proofs are bounded (40 and 32 steps), and that every access ends is checked only in simulation. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved (`doc/formal.rst`).
 - Of the 30 drawn mutants (deliberate test bugs, `dv/mutants/mutants.tsv`), 20 are caught by tests or a property check and 7 are proved equivalent by k-induction in `make mutants`. Rows 10 and 31 are waived as equivalent (row 31 changes a latency function at an argument that no call uses). Row 5 survives: it is equivalent up to a rotation of a lane's four frame slots, which the register-matching proof cannot show. The proofs start registers that have no reset at 0 in both copies and run the calibration and spy at the small build (`dv/mutants/README.rst`).
-- Toggle coverage is not collected. The halo-maximum cover point of the e/gamma finder covers only the halo rows above and below the core, and there is no halo-maximum point for jets.
+- Toggle coverage is not collected.
+- The `make top-soak` figures come from a run whose testbench compared each RO_STATUS read with its own occupancy count taken without the delays of the specification (a slot shown three cycles after the accept, freed one cycle after the last word). That comparison failed on one read (0 slots held at cycle 664,608, two cycles after a last word and three before the next accept), which the specification allows, and the run reported TEST FAILED for it alone. The reference model passed the same run, including all 20,152 RO_STATUS reads. The count now follows the specification's timing, and the reference model checks every RO_STATUS read with that timing. The full 100,000-crossing run has not been repeated with the corrected testbench.
 - Spy and playback are tested at the top level on the small build only. For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Playback across a core reset and a capture over an input spy written by APB are not tested.
 - The specification leaves some spy details open: what the input spy holds for a failed lane, whether arming a spy clears its triggered bit in SPY_STATUS, and whether an accept outside RUNNING triggers a spy. The tests check none of these.
 - Writes to HT_THRESHOLD, COS and SIN return PRDATA 0. The specification does not define PRDATA for writes.
