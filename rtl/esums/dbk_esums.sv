@@ -4,6 +4,7 @@
 
 module dbk_esums
   import dbk_pkg::*;
+  import dbk_esums_pkg::*;
 (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -32,7 +33,6 @@ module dbk_esums
   localparam int COLUMN_SUM_W   = $clog2(CORE_ETA * 2 * ET_SAT + 1);
   localparam int PRODUCT_W      = TRIG_W + GROUP_COL_W;
   localparam int EXY_NEEDED_W   = TRIG_W + COLUMN_SUM_W + $clog2(CORE_PHI);
-  localparam int ET_PART_W      = GROUP_COL_W + $clog2(CORE_PHI);
   localparam int ET_NEEDED_W    = $clog2(CORE_ETA * CORE_PHI * 2 * ET_SAT + 1);
   localparam int HT_NEEDED_W    = JET_SUM_W + $clog2(JET_BATCH * CORE_GROUPS);
   // verilog_format: on
@@ -50,7 +50,7 @@ module dbk_esums
   localparam int EXY_SHIFTED_W = EXY_ACC_W - TRIG_SHIFT;
   localparam int BATCH_W       = $clog2(CORE_GROUPS + 1);
   localparam int QUEUE_DEPTH   = 4;
-  localparam int QUEUE_PTR_W   = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -139,13 +139,13 @@ module dbk_esums
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: coefficient products and the ET partial sum
+  // Stage 2: coefficient products and the ET group sum in carry-save form
   // --------------------------------------------------------------------------
-  logic [ CORE_PHI-1:0][PRODUCT_W-1:0] ex_product;
-  logic [ CORE_PHI-1:0][PRODUCT_W-1:0] ey_product;
-  logic [ CORE_PHI-1:0][ET_PART_W-1:0] et_operands;
-  logic [ET_PART_W-1:0]                et_sum;
-  logic [ET_PART_W-1:0]                et_carry;
+  logic [CORE_PHI-1:0][PRODUCT_W-1:0] ex_product;
+  logic [CORE_PHI-1:0][PRODUCT_W-1:0] ey_product;
+  logic [CORE_PHI-1:0][ ET_ACC_W-1:0] et_operands;
+  logic [ET_ACC_W-1:0]                et_sum;
+  logic [ET_ACC_W-1:0]                et_carry;
 
   for (genvar j = 0; j < CORE_PHI; j++) begin : g_product
     logic signed [GROUP_COL_W:0] column;
@@ -153,12 +153,14 @@ module dbk_esums
     assign column         = signed'({1'b0, s1_column_q[j]});
     assign ex_product[j]  = PRODUCT_W'(signed'(cos_coef[j]) * column);
     assign ey_product[j]  = PRODUCT_W'(signed'(sin_coef[j]) * column);
-    assign et_operands[j] = ET_PART_W'(s1_column_q[j]);
+    assign et_operands[j] = ET_ACC_W'(s1_column_q[j]);
   end
 
+  // The ET tree is as wide as its accumulator, so that the sum and carry
+  // words can be added there without a lost carry.
   dbk_esums_csa #(
       .OPERANDS(CORE_PHI),
-      .WIDTH   (ET_PART_W)
+      .WIDTH   (ET_ACC_W)
   ) u_et_csa (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -167,13 +169,14 @@ module dbk_esums
       .carry_o   (et_carry)
   );
 
-  logic                                s2_valid_q;
-  logic                                s2_first_q;
-  logic                                s2_last_q;
-  logic                                s2_sat_q;
-  logic [ CORE_PHI-1:0][PRODUCT_W-1:0] s2_ex_q;
-  logic [ CORE_PHI-1:0][PRODUCT_W-1:0] s2_ey_q;
-  logic [ET_PART_W-1:0]                s2_et_q;
+  logic                               s2_valid_q;
+  logic                               s2_first_q;
+  logic                               s2_last_q;
+  logic                               s2_sat_q;
+  logic [CORE_PHI-1:0][PRODUCT_W-1:0] s2_ex_q;
+  logic [CORE_PHI-1:0][PRODUCT_W-1:0] s2_ey_q;
+  logic [ET_ACC_W-1:0]                s2_et_sum_q;
+  logic [ET_ACC_W-1:0]                s2_et_carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,54 +193,111 @@ module dbk_esums
   end
 
   always_ff @(posedge clk_i) begin
-    s2_ex_q <= ex_product;
-    s2_ey_q <= ey_product;
-    s2_et_q <= et_sum + et_carry;
+    s2_ex_q       <= ex_product;
+    s2_ey_q       <= ey_product;
+    s2_et_sum_q   <= et_sum;
+    s2_et_carry_q <= et_carry;
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: accumulate over the core row groups
+  // Stage 3: accumulate over the core row groups in carry-save form
   // --------------------------------------------------------------------------
-  logic signed [EXY_ACC_W-1:0]                ex_acc_q;
-  logic signed [EXY_ACC_W-1:0]                ey_acc_q;
-  logic        [ ET_ACC_W-1:0]                et_acc_q;
-  logic                                       tower_sat_q;
-  logic                                       rows_done_q;
-  logic        [   CORE_PHI:0][EXY_ACC_W-1:0] ex_operands;
-  logic        [   CORE_PHI:0][EXY_ACC_W-1:0] ey_operands;
-  logic        [EXY_ACC_W-1:0]                ex_sum;
-  logic        [EXY_ACC_W-1:0]                ex_carry;
-  logic        [EXY_ACC_W-1:0]                ey_sum;
-  logic        [EXY_ACC_W-1:0]                ey_carry;
+  // The accumulators hold a sum and a carry word, and only the two words
+  // enter the loop through a 4:2 compressor. The carry-propagate add waits
+  // for the queue write, to keep it out of the loop.
+  logic [ CORE_PHI-1:0][EXY_ACC_W-1:0] ex_operands;
+  logic [ CORE_PHI-1:0][EXY_ACC_W-1:0] ey_operands;
+  logic [EXY_ACC_W-1:0]                ex_group_sum;
+  logic [EXY_ACC_W-1:0]                ex_group_carry;
+  logic [EXY_ACC_W-1:0]                ey_group_sum;
+  logic [EXY_ACC_W-1:0]                ey_group_carry;
 
   for (genvar j = 0; j < CORE_PHI; j++) begin : g_extend
     assign ex_operands[j] = EXY_ACC_W'(signed'(s2_ex_q[j]));
     assign ey_operands[j] = EXY_ACC_W'(signed'(s2_ey_q[j]));
   end
 
-  assign ex_operands[CORE_PHI] = s2_first_q ? '0 : ex_acc_q;
-  assign ey_operands[CORE_PHI] = s2_first_q ? '0 : ey_acc_q;
-
   dbk_esums_csa #(
-      .OPERANDS(CORE_PHI + 1),
+      .OPERANDS(CORE_PHI),
       .WIDTH   (EXY_ACC_W)
   ) u_ex_csa (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .operands_i(ex_operands),
-      .sum_o     (ex_sum),
-      .carry_o   (ex_carry)
+      .sum_o     (ex_group_sum),
+      .carry_o   (ex_group_carry)
   );
 
   dbk_esums_csa #(
-      .OPERANDS(CORE_PHI + 1),
+      .OPERANDS(CORE_PHI),
       .WIDTH   (EXY_ACC_W)
   ) u_ey_csa (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .operands_i(ey_operands),
-      .sum_o     (ey_sum),
-      .carry_o   (ey_carry)
+      .sum_o     (ey_group_sum),
+      .carry_o   (ey_group_carry)
+  );
+
+  logic [          3:0][EXY_ACC_W-1:0] ex_loop;
+  logic [          3:0][EXY_ACC_W-1:0] ey_loop;
+  logic [          3:0][ ET_ACC_W-1:0] et_loop;
+  logic [EXY_ACC_W-1:0]                ex_acc_sum_d;
+  logic [EXY_ACC_W-1:0]                ex_acc_carry_d;
+  logic [EXY_ACC_W-1:0]                ey_acc_sum_d;
+  logic [EXY_ACC_W-1:0]                ey_acc_carry_d;
+  logic [ ET_ACC_W-1:0]                et_acc_sum_d;
+  logic [ ET_ACC_W-1:0]                et_acc_carry_d;
+  logic [EXY_ACC_W-1:0]                ex_acc_sum_q;
+  logic [EXY_ACC_W-1:0]                ex_acc_carry_q;
+  logic [EXY_ACC_W-1:0]                ey_acc_sum_q;
+  logic [EXY_ACC_W-1:0]                ey_acc_carry_q;
+  logic [ ET_ACC_W-1:0]                et_acc_sum_q;
+  logic [ ET_ACC_W-1:0]                et_acc_carry_q;
+  logic                                tower_sat_q;
+  logic                                rows_done_q;
+
+  assign ex_loop = {
+    s2_first_q ? '0 : ex_acc_carry_q, s2_first_q ? '0 : ex_acc_sum_q, ex_group_carry, ex_group_sum
+  };
+  assign ey_loop = {
+    s2_first_q ? '0 : ey_acc_carry_q, s2_first_q ? '0 : ey_acc_sum_q, ey_group_carry, ey_group_sum
+  };
+  assign et_loop = {
+    s2_first_q ? '0 : et_acc_carry_q, s2_first_q ? '0 : et_acc_sum_q, s2_et_carry_q, s2_et_sum_q
+  };
+
+  dbk_esums_csa #(
+      .OPERANDS(4),
+      .WIDTH   (EXY_ACC_W)
+  ) u_ex_acc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .operands_i(ex_loop),
+      .sum_o     (ex_acc_sum_d),
+      .carry_o   (ex_acc_carry_d)
+  );
+
+  dbk_esums_csa #(
+      .OPERANDS(4),
+      .WIDTH   (EXY_ACC_W)
+  ) u_ey_acc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .operands_i(ey_loop),
+      .sum_o     (ey_acc_sum_d),
+      .carry_o   (ey_acc_carry_d)
+  );
+
+  dbk_esums_csa #(
+      .OPERANDS(4),
+      .WIDTH   (ET_ACC_W)
+  ) u_et_acc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .operands_i(et_loop),
+      .sum_o     (et_acc_sum_d),
+      .carry_o   (et_acc_carry_d)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -254,15 +314,21 @@ module dbk_esums
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      ex_acc_q <= ex_sum + ex_carry;
-      ey_acc_q <= ey_sum + ey_carry;
-      et_acc_q <= (s2_first_q ? '0 : et_acc_q) + ET_ACC_W'(s2_et_q);
+      ex_acc_sum_q   <= ex_acc_sum_d;
+      ex_acc_carry_q <= ex_acc_carry_d;
+      ey_acc_sum_q   <= ey_acc_sum_d;
+      ey_acc_carry_q <= ey_acc_carry_d;
+      et_acc_sum_q   <= et_acc_sum_d;
+      et_acc_carry_q <= et_acc_carry_d;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 4: shift, clamp and queue until HT is known
+  // Stage 4: resolve, shift, clamp and queue until HT is known
   // --------------------------------------------------------------------------
+  logic signed [    EXY_ACC_W-1:0] ex_total;
+  logic signed [    EXY_ACC_W-1:0] ey_total;
+  logic        [     ET_ACC_W-1:0] et_total;
   logic signed [EXY_SHIFTED_W-1:0] ex_shifted;
   logic signed [EXY_SHIFTED_W-1:0] ey_shifted;
   logic                            ex_clamp;
@@ -278,15 +344,18 @@ module dbk_esums
     return value[EXY_SHIFTED_W-1] ? {1'b1, {(SUM_W - 1) {1'b0}}} : {1'b0, {(SUM_W - 1) {1'b1}}};
   endfunction
 
-  assign ex_shifted = EXY_SHIFTED_W'(ex_acc_q >>> TRIG_SHIFT);
-  assign ey_shifted = EXY_SHIFTED_W'(ey_acc_q >>> TRIG_SHIFT);
+  assign ex_total   = ex_acc_sum_q + ex_acc_carry_q;
+  assign ey_total   = ey_acc_sum_q + ey_acc_carry_q;
+  assign et_total   = et_acc_sum_q + et_acc_carry_q;
+  assign ex_shifted = EXY_SHIFTED_W'(ex_total >>> TRIG_SHIFT);
+  assign ey_shifted = EXY_SHIFTED_W'(ey_total >>> TRIG_SHIFT);
   assign ex_clamp   = (ex_shifted != EXY_SHIFTED_W'(signed'(ex_shifted[SUM_W-1:0])));
   assign ey_clamp   = (ey_shifted != EXY_SHIFTED_W'(signed'(ey_shifted[SUM_W-1:0])));
-  assign et_clamp   = |et_acc_q[ET_ACC_W-1:SUM_W];
+  assign et_clamp   = |et_total[ET_ACC_W-1:SUM_W];
 
   always_comb begin
     row_sums        = '0;
-    row_sums.et     = et_clamp ? '1 : et_acc_q[SUM_W-1:0];
+    row_sums.et     = et_clamp ? '1 : et_total[SUM_W-1:0];
     row_sums.et_sat = et_clamp || tower_sat_q;
     row_sums.ex     = clamp_signed(ex_shifted, ex_clamp);
     row_sums.ey     = clamp_signed(ey_shifted, ey_clamp);
@@ -296,41 +365,30 @@ module dbk_esums
 
   // The jet batches of a crossing can end after the rows of the next
   // crossing are summed, so finished row sums wait here for their HT.
-  sums_t                   queue_q       [QUEUE_DEPTH];
-  logic  [QUEUE_PTR_W-1:0] queue_wr_q;
-  logic  [QUEUE_PTR_W-1:0] queue_rd_q;
-  logic  [  QUEUE_PTR_W:0] queue_count_q;
-  logic                    queue_push;
-  logic                    queue_pop;
-  logic                    queue_empty;
-  logic                    queue_full;
+  // A push into a full queue and a pop from an empty one are dropped.
+  logic                      queue_push;
+  logic                      queue_pop;
+  logic                      queue_empty;
+  logic                      queue_full;
+  sums_t                     queue_head;
+  logic  [QUEUE_COUNT_W-1:0] queue_count;
 
-  assign queue_push  = rows_done_q;
-  assign queue_empty = (queue_count_q == '0);
-  assign queue_full  = (queue_count_q == (QUEUE_PTR_W + 1)'(QUEUE_DEPTH));
+  assign queue_push = rows_done_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (queue_push && !queue_full) begin
-        queue_wr_q <= queue_wr_q + 1'b1;
-      end
-      if (queue_pop && !queue_empty) begin
-        queue_rd_q <= queue_rd_q + 1'b1;
-      end
-      queue_count_q <= queue_count_q + (QUEUE_PTR_W + 1)'(queue_push && !queue_full)
-                                     - (QUEUE_PTR_W + 1)'(queue_pop && !queue_empty);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (queue_push && !queue_full) begin
-      queue_q[queue_wr_q] <= row_sums;
-    end
-  end
+  dbk_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(sums_t))
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (queue_push && !queue_full),
+      .data_i (row_sums),
+      .pop_i  (queue_pop && !queue_empty),
+      .data_o (queue_head),
+      .empty_o(queue_empty),
+      .full_o (queue_full),
+      .count_o(queue_count)
+  );
 
   // ==========================================================================
   // HT
@@ -449,7 +507,7 @@ module dbk_esums
   assign queue_pop = ht_done_q;
 
   always_comb begin
-    sums_d        = queue_empty ? '0 : queue_q[queue_rd_q];
+    sums_d        = queue_empty ? '0 : queue_head;
     sums_d.ht     = ht_clamp ? '1 : ht_acc_q[SUM_W-1:0];
     sums_d.ht_sat = ht_clamp || ht_sat_q;
   end
@@ -472,15 +530,29 @@ module dbk_esums
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  if (ESUMS_ROWS_QUEUED_DELAY > ESUMS_DONE_DELAY - 1) begin : g_rows_late
+    $error("row sums reach the queue after the last jet batch has been summed");
+  end
+
+  logic core_last;
+
+  assign core_last = core_group && rows_group_i == GROUP_W'(LAST_CORE_GROUP);
+
   `DBK_ASSERT(queue_no_overflow_a, queue_push |-> !queue_full, clk_i, rst_ni)
   `DBK_ASSERT(queue_no_underflow_a, queue_pop |-> !queue_empty, clk_i, rst_ni)
   `DBK_ASSERT(core_groups_in_order_a, s1_valid_q && !s1_last_q |=> s1_valid_q && !s1_first_q,
               clk_i, rst_ni)
   `DBK_ASSERT(first_group_starts_a, rows_first_i |-> rows_valid_i && rows_group_i == '0, clk_i,
               rst_ni)
+  `DBK_ASSERT(rows_queued_on_time_a, core_last |-> ##(ESUMS_ROW_STAGES-1) queue_push, clk_i, rst_ni)
+  `DBK_ASSERT(sums_on_time_a, jet_valid_i && batch_last |-> ##ESUMS_HT_STAGES sums_valid_o, clk_i,
+              rst_ni)
+  `DBK_ASSERT(sums_after_last_batch_a, sums_valid_o |-> $past(jet_valid_i && batch_last,
+                                                              ESUMS_HT_STAGES), clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(sums_valid_known_a, sums_valid_o, clk_i, rst_ni)
 
   `DBK_COVER(queue_full_c, queue_full, clk_i, rst_ni)
+  `DBK_COVER(queue_two_crossings_c, queue_count >= QUEUE_COUNT_W'(2), clk_i, rst_ni)
   `DBK_COVER(ht_clamped_c, ht_done_q && ht_clamp, clk_i, rst_ni)
 
 endmodule

@@ -1,3 +1,4 @@
+rtl/jet/dbk_jet_pkg.sv
 -f rtl/esums/esums.f
 dv/common/tb_reg_bus_if.sv
 dv/common/tb_bus_pkg.sv
