@@ -6,6 +6,7 @@ module dbk_pileup
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
   import dbk_recip_pkg::*;
+  import dbk_pileup_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -47,10 +48,6 @@ module dbk_pileup
   localparam int SCALED_W      = PU_SHIFT + PU_TERM_W + 2;
   localparam int PU_ROUND      = 1 << (PU_SHIFT - 1);
   // verilog_format: on
-
-  // Terms of core group k leave eight cycles after the group arrives, which
-  // is the cycle in which dbk_jet selects them for its tiles.
-  localparam int PU_LATENCY = 8;
 
   // ==========================================================================
   // PU_THRESHOLD register
@@ -216,6 +213,8 @@ module dbk_pileup
   // ==========================================================================
   // Output control
   // ==========================================================================
+  // Terms of core group k leave PU_LATENCY cycles after the group arrives,
+  // which is the cycle in which dbk_jet selects them for its tiles.
   logic                  group_in_core;
   logic [PU_LATENCY-1:0] valid_q;
 
@@ -239,6 +238,9 @@ module dbk_pileup
               rst_ni)
   `DBK_ASSERT(flush_is_zero_a, rows_valid_i && rows_flush_i |-> rows_i == '0, clk_i, rst_ni)
   `DBK_ASSERT(reg_rsp_after_req_a, reg_rsp_o.ready |-> $past(reg_req_i.valid), clk_i, rst_ni)
+  `DBK_ASSERT(terms_on_time_a,
+              rows_valid_i && rows_first_i |-> ##(FIRST_CORE_GROUP+PU_LATENCY) pu_valid_o, clk_i,
+              rst_ni)
   `DBK_ASSERT_KNOWN(pu_valid_known_a, pu_valid_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
