@@ -28,7 +28,8 @@ SYN_UNITS := u_tower_cal:dbk_tower_cal   \
              u_readout:dbk_readout       \
              u_spy:dbk_spy               \
              u_out_fmt:dbk_out_fmt       \
-             u_ctrl:dbk_ctrl
+             u_ctrl:dbk_ctrl             \
+             u_glue:dbk_top_glue
 
 SYN_INSTS   := $(foreach u,$(SYN_UNITS),$(word 1,$(subst :, ,$(u))))
 syn_module   = $(word 2,$(subst :, ,$(filter $(1):%,$(SYN_UNITS))))

@@ -51,18 +51,19 @@ module dbk_top
   // --------------------------------------------------------------------------
   // Fixed formatter start, cycles after group 0 of the row-group stream
   // --------------------------------------------------------------------------
-  // The sums are complete NUM_GROUPS + 11 cycles after rows_first. The
-  // formatter takes the latest of the three results 3 cycles before word 0.
-  localparam int OUT_START_DELAY = 3 + dbk_sorter_pkg::max_int(
-      dbk_sorter_pkg::max_int(
-          dbk_egamma_pkg::EG_LAST_BATCH_DELAY + dbk_sorter_pkg::sorter_latency(
-              EG_BATCH, CORE_GROUPS, NUM_OBJECTS
-          ),
-          dbk_jet_pkg::JET_LAST_BATCH_DELAY + dbk_sorter_pkg::sorter_latency(
-              JET_BATCH, CORE_GROUPS, NUM_OBJECTS)
-      ),
-      NUM_GROUPS + 11
-  );
+  // The formatter must hold every result of a crossing FMT_RESULT_LEAD cycles
+  // before it sends word 0.
+  // verilog_format: off
+  localparam int FMT_RESULT_LEAD = 3;
+  localparam int EG_LIST_DELAY   = dbk_egamma_pkg::EG_LAST_BATCH_DELAY
+                                   + dbk_sorter_pkg::sorter_latency(EG_BATCH, CORE_GROUPS,
+                                                                    NUM_OBJECTS);
+  localparam int JET_LIST_DELAY  = dbk_jet_pkg::JET_LAST_BATCH_DELAY
+                                   + dbk_sorter_pkg::sorter_latency(JET_BATCH, CORE_GROUPS,
+                                                                    NUM_OBJECTS);
+  localparam int OUT_START_DELAY = FMT_RESULT_LEAD + dbk_sorter_pkg::max_int(
+      dbk_sorter_pkg::max_int(EG_LIST_DELAY, JET_LIST_DELAY), dbk_esums_pkg::ESUMS_DONE_DELAY);
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Core reset
@@ -84,9 +85,9 @@ module dbk_top
   logic                                             acc_valid;
   logic         [         SEQ_W-1:0]                acc_seq;
   logic         [       EVENT_W-1:0]                acc_event;
-  logic                                             acc_valid_q;
-  logic         [         SEQ_W-1:0]                acc_seq_q;
-  logic         [       EVENT_W-1:0]                acc_event_q;
+  logic                                             ro_acc_valid;
+  logic         [         SEQ_W-1:0]                ro_acc_seq;
+  logic         [       EVENT_W-1:0]                ro_acc_event;
   logic                                             cfg_commit;
   logic                                             cnt_clear;
   run_state_e                                       run_state;
@@ -150,9 +151,6 @@ module dbk_top
   // --------------------------------------------------------------------------
   // Configuration, timing and register bus
   // --------------------------------------------------------------------------
-  assign reg_rsp = reg_rsp_t'(link_rsp | cal_rsp | egamma_rsp | jet_rsp | pileup_rsp
-                              | esums_rsp | readout_rsp | spy_rsp);
-
   dbk_ctrl u_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (core_rst_n),
@@ -187,18 +185,28 @@ module dbk_top
       .reg_rsp_i        (reg_rsp)
   );
 
-  // Accept register toward the readout
-  always_ff @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      acc_valid_q <= 1'b0;
-      acc_seq_q   <= '0;
-      acc_event_q <= '0;
-    end else begin
-      acc_valid_q <= acc_valid;
-      acc_seq_q   <= acc_seq;
-      acc_event_q <= acc_event;
-    end
-  end
+  dbk_top_glue u_glue (
+      .clk_i        (clk_i),
+      .rst_ni       (core_rst_n),
+      .acc_valid_i  (acc_valid),
+      .acc_seq_i    (acc_seq),
+      .acc_event_i  (acc_event),
+      .run_state_i  (run_state),
+      .acc_valid_o  (ro_acc_valid),
+      .acc_seq_o    (ro_acc_seq),
+      .acc_event_o  (ro_acc_event),
+      .link_rsp_i   (link_rsp),
+      .cal_rsp_i    (cal_rsp),
+      .egamma_rsp_i (egamma_rsp),
+      .jet_rsp_i    (jet_rsp),
+      .pileup_rsp_i (pileup_rsp),
+      .esums_rsp_i  (esums_rsp),
+      .readout_rsp_i(readout_rsp),
+      .spy_rsp_i    (spy_rsp),
+      .reg_rsp_o    (reg_rsp),
+      .jet_cand_i   (jet_cand),
+      .jet_batch_o  (jet_batch)
+  );
 
   // --------------------------------------------------------------------------
   // Link receive and alignment
@@ -316,10 +324,6 @@ module dbk_top
       .jet_cand_o  (jet_cand)
   );
 
-  for (genvar i = 0; i < JET_BATCH; i++) begin : g_jet_obj
-    assign jet_batch[i] = jet_cand[i].obj;
-  end
-
   // --------------------------------------------------------------------------
   // Sorters
   // --------------------------------------------------------------------------
@@ -405,9 +409,9 @@ module dbk_top
       .rec_valid_i (rec_valid),
       .rec_i       (rec),
       .rec_seq_i   (rec_seq),
-      .acc_valid_i (acc_valid_q),
-      .acc_seq_i   (acc_seq_q),
-      .acc_event_i (acc_event_q),
+      .acc_valid_i (ro_acc_valid),
+      .acc_seq_i   (ro_acc_seq),
+      .acc_event_i (ro_acc_event),
       .cfg_commit_i(cfg_commit),
       .cnt_clear_i (cnt_clear),
       .reg_req_i   (reg_req),
@@ -449,10 +453,6 @@ module dbk_top
   // --------------------------------------------------------------------------
   // Invariants
   // --------------------------------------------------------------------------
-  `DBK_ASSERT(reg_rsp_onehot_a, $onehot0({link_rsp.ready, cal_rsp.ready, egamma_rsp.ready,
-                                          jet_rsp.ready, pileup_rsp.ready, esums_rsp.ready,
-                                          readout_rsp.ready, spy_rsp.ready}), clk_i, core_rst_n)
-  `DBK_ASSERT(accept_in_run_a, acc_valid |-> (run_state == RUN_RUNNING), clk_i, core_rst_n)
   `DBK_ASSERT_KNOWN(out_valid_known_a, out_valid_o, clk_i, core_rst_n)
   `DBK_ASSERT_KNOWN(ro_tvalid_known_a, ro_tvalid_o, clk_i, core_rst_n)
 
