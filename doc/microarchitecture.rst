@@ -31,7 +31,13 @@ synchronized core reset, except the APB half of ``dbk_ctrl``.
    dbk_out_fmt       Output lane frames and the readout record
    dbk_readout       Latency buffer, derandomizer, AXI4-Stream serializer
    dbk_spy           Input and output spies, playback
+   dbk_top_glue      Accept register, register response merge, jet objects
    ================  ===========================================================
+
+``dbk_top`` holds only instances and wiring. The little logic between units is
+placed in ``dbk_top_glue``: the register that carries each accept to the
+readout, the OR of the register bus responses and the object fields that the
+jet sorter takes from the jet candidates.
 
 2. Register Bus
 ===============
@@ -153,11 +159,59 @@ compare-select levels.
 
 The measured column was read from the top-level simulation (make top-smoke),
 and the sorter rows follow from the sorter latency of section 7.3. ``dbk_top``
-derives OUT_START_DELAY from the cycles at which the last cluster batch, the
-last jet batch and the sums leave their units and from the two sorter
-latencies. The formatter takes the latest of the three results, which is the
-cluster list in the default build and the sums in the small build. This gives
-27 cycles after ``rows_first`` in the default build and 17 in the small build.
+derives OUT_START_DELAY from constants that each unit package defines in cycles
+after ``rows_first``, and from the two sorter latencies. The constants are given
+in the table below.
+
+.. table:: Unit timing constants
+
+   ============================  ================  ==================================
+   Constant                      Package           Cycle after ``rows_first``
+   ============================  ================  ==================================
+   EG_LAST_BATCH_DELAY           dbk_egamma_pkg    Last cluster batch
+   JET_LAST_BATCH_DELAY          dbk_jet_pkg       Last jet batch
+   ESUMS_DONE_DELAY              dbk_esums_pkg     ``sums_valid_o``
+   ============================  ================  ==================================
+
+The formatter must hold every result three cycles before word 0 (section 5), so
+OUT_START_DELAY is the latest result plus 3. The latest result is the cluster
+list in the default build and the sums in the small build, which gives 27
+cycles after ``rows_first`` in the default build and 17 in the small build.
+
+``dbk_esums`` sums the towers of a core row group in ESUMS_ROW_STAGES register
+stages and the jet batches in ESUMS_HT_STAGES stages, both in
+``dbk_esums_pkg``. The stages are listed in the table below.
+
+.. table:: Energy sum stages
+
+   =====  ===========================================  ===============================
+   Stage  Row sums (ET, Ex, Ey)                        HT
+   =====  ===========================================  ===============================
+   1      Column sums of the group                     Threshold
+   2      Cosine and sine products, ET tree            Carry-save tree and add into
+                                                       the accumulator
+   3      Ex and Ey trees, carry-save accumulation     Output register with the row
+                                                       sums at the queue head
+   4      Carry-propagate add, shift, clamp and the    -
+          result queue write
+   =====  ===========================================  ===============================
+
+The trees of stages 2 and 3 reduce their operands to a sum and a carry word.
+The row accumulators hold both words and add the two words of each group with
+a 4:2 compressor, so no carry-propagate add is in the accumulation loop. The
+result queue holds four crossings, because the HT of a crossing may be summed
+after the rows of the next one. ESUMS_DONE_DELAY is JET_LAST_BATCH_DELAY +
+ESUMS_HT_STAGES. Assertions in ``dbk_esums`` check that ``sums_valid_o``
+follows the last jet batch by ESUMS_HT_STAGES cycles and that the queue write
+follows the last core group by ESUMS_ROW_STAGES - 1 cycles. The build stops at
+elaboration when the row sums would reach the queue later than the HT of
+their crossing.
+
+``dbk_pileup`` sends the terms of a core row group PU_LATENCY cycles after the
+group (``dbk_pileup_pkg``), which is its seven register stages plus one cycle
+for the next group, whose densities the window needs. ``dbk_jet`` selects the
+terms SEED_LAG_GROUPS + SEED_STAGES cycles after the group, and
+``dbk_top_glue`` stops the build at elaboration when the two differ.
 
 5. Output Formatter
 ===================
@@ -358,7 +412,7 @@ more logic than one unit would.
 
 ``make synth`` checks the rule on the default build after timing it as one
 design. For every data output of a unit that has a load in another unit or in
-the glue logic of ``dbk_top``, it takes the source delay (the latest arrival at
+``dbk_top_glue``, it takes the source delay (the latest arrival at
 the driving cell, clock to output included) and the sink delay (the part of the
 period used after it, setup included), both at the slow corner. An output meets
 the rule when, for each of its bits, one of the two is at most 278 ps, a tenth
