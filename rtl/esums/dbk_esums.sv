@@ -51,6 +51,7 @@ module dbk_esums
   localparam int BATCH_W       = $clog2(CORE_GROUPS + 1);
   localparam int QUEUE_DEPTH   = 4;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int LOOP_OPERANDS = 4;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -239,23 +240,23 @@ module dbk_esums
       .carry_o   (ey_group_carry)
   );
 
-  logic [          3:0][EXY_ACC_W-1:0] ex_loop;
-  logic [          3:0][EXY_ACC_W-1:0] ey_loop;
-  logic [          3:0][ ET_ACC_W-1:0] et_loop;
-  logic [EXY_ACC_W-1:0]                ex_acc_sum_d;
-  logic [EXY_ACC_W-1:0]                ex_acc_carry_d;
-  logic [EXY_ACC_W-1:0]                ey_acc_sum_d;
-  logic [EXY_ACC_W-1:0]                ey_acc_carry_d;
-  logic [ ET_ACC_W-1:0]                et_acc_sum_d;
-  logic [ ET_ACC_W-1:0]                et_acc_carry_d;
-  logic [EXY_ACC_W-1:0]                ex_acc_sum_q;
-  logic [EXY_ACC_W-1:0]                ex_acc_carry_q;
-  logic [EXY_ACC_W-1:0]                ey_acc_sum_q;
-  logic [EXY_ACC_W-1:0]                ey_acc_carry_q;
-  logic [ ET_ACC_W-1:0]                et_acc_sum_q;
-  logic [ ET_ACC_W-1:0]                et_acc_carry_q;
-  logic                                tower_sat_q;
-  logic                                rows_done_q;
+  logic [LOOP_OPERANDS-1:0][EXY_ACC_W-1:0] ex_loop;
+  logic [LOOP_OPERANDS-1:0][EXY_ACC_W-1:0] ey_loop;
+  logic [LOOP_OPERANDS-1:0][ ET_ACC_W-1:0] et_loop;
+  logic [    EXY_ACC_W-1:0]                ex_acc_sum_d;
+  logic [    EXY_ACC_W-1:0]                ex_acc_carry_d;
+  logic [    EXY_ACC_W-1:0]                ey_acc_sum_d;
+  logic [    EXY_ACC_W-1:0]                ey_acc_carry_d;
+  logic [     ET_ACC_W-1:0]                et_acc_sum_d;
+  logic [     ET_ACC_W-1:0]                et_acc_carry_d;
+  logic [    EXY_ACC_W-1:0]                ex_acc_sum_q;
+  logic [    EXY_ACC_W-1:0]                ex_acc_carry_q;
+  logic [    EXY_ACC_W-1:0]                ey_acc_sum_q;
+  logic [    EXY_ACC_W-1:0]                ey_acc_carry_q;
+  logic [     ET_ACC_W-1:0]                et_acc_sum_q;
+  logic [     ET_ACC_W-1:0]                et_acc_carry_q;
+  logic                                    tower_sat_q;
+  logic                                    rows_done_q;
 
   assign ex_loop = {
     s2_first_q ? '0 : ex_acc_carry_q, s2_first_q ? '0 : ex_acc_sum_q, ex_group_carry, ex_group_sum
@@ -268,7 +269,7 @@ module dbk_esums
   };
 
   dbk_esums_csa #(
-      .OPERANDS(4),
+      .OPERANDS(LOOP_OPERANDS),
       .WIDTH   (EXY_ACC_W)
   ) u_ex_acc (
       .clk_i     (clk_i),
@@ -279,7 +280,7 @@ module dbk_esums
   );
 
   dbk_esums_csa #(
-      .OPERANDS(4),
+      .OPERANDS(LOOP_OPERANDS),
       .WIDTH   (EXY_ACC_W)
   ) u_ey_acc (
       .clk_i     (clk_i),
@@ -290,7 +291,7 @@ module dbk_esums
   );
 
   dbk_esums_csa #(
-      .OPERANDS(4),
+      .OPERANDS(LOOP_OPERANDS),
       .WIDTH   (ET_ACC_W)
   ) u_et_acc (
       .clk_i     (clk_i),
