@@ -23,7 +23,8 @@ set seq_lib  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 set macros   {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64}
 
 # Fractional-drive cells and scan or clock-gate cells are kept out of the
-# netlist, matching the dont-use list of the ASAP7 layout flow.
+# netlist, matching the dont-use list of the ASAP7 layout flow. The mapping
+# never picks a clock gate; dbk_clock_gate instantiates ICGx1 itself.
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 file mkdir $out_dir
@@ -39,6 +40,9 @@ if {$step eq "elab"} {
   foreach macro $macros {
     read_liberty -overwrite -setattr liberty_cell -lib $lib_dir/$macro.lib
   }
+  # dbk_clock_gate instantiates the integrated clock gate of the sequential
+  # library under DBK_ASAP7_MACROS
+  read_liberty -overwrite -setattr liberty_cell -lib $lib_dir/$seq_lib
   read_slang -D DBK_ASAP7_MACROS {*}$::env(SYN_DEFINES) --keep-hierarchy \
     -f rtl/dbk_top.f --top dbk_top
   hierarchy -check -top dbk_top

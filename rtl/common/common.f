@@ -7,3 +7,4 @@ rtl/common/dbk_reset_sync.sv
 rtl/common/dbk_ram_sp.sv
 rtl/common/dbk_ram_1r1w.sv
 rtl/common/dbk_fifo.sv
+rtl/common/dbk_clock_gate.sv

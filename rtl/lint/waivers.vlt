@@ -13,3 +13,6 @@ lint_off -rule SYNCASYNCNET
 
 // The RAM wrappers' simulation-only check enable starts at 0 because the RAM has no reset
 lint_off -rule PROCASSINIT -file "*rtl/common/dbk_ram_*.sv"
+
+// The clock gate's simulation-only checks start disarmed because the gate has no reset
+lint_off -rule PROCASSINIT -file "*rtl/common/dbk_clock_gate.sv"

@@ -1,0 +1,16 @@
+# Formal check of the dbk_clock_gate model: run with sby -f clock_gate.sby
+[options]
+mode prove
+depth 8
+multiclock on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS dbk_clock_gate.sv fv_clock_gate.sv --top fv_clock_gate
+prep -top fv_clock_gate
+
+[files]
+../../../../rtl/common/dbk_clock_gate.sv
+fv_clock_gate.sv
