@@ -28,11 +28,9 @@ package dbk_cal_pkg;
 
   localparam int CAL_WORD_W = $bits(cal_word_t);
 
-  localparam cal_word_t CAL_WORD_RESET = '{
-      mask: 1'b0,
-      noise: '0,
-      gain: CAL_GAIN_W'(dbk_reg_pkg::GAIN_RESET),
-      pedestal: '0
+  // Mask, noise, gain and pedestal, as a concatenation that Icarus also reads
+  localparam cal_word_t CAL_WORD_RESET = {
+    1'b0, CAL_NOISE_W'(0), CAL_GAIN_W'(dbk_reg_pkg::GAIN_RESET), CAL_PEDESTAL_W'(0)
   };
 
   typedef cal_word_t [NUM_LAYERS-1:0] cal_pair_t;

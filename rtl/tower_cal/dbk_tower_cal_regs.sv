@@ -1,5 +1,5 @@
 // ============================================================================
-// dbk_tower_cal_regs.sv : calibration table, shadow and active
+// dbk_tower_cal_regs.sv : calibration table, request, banks and response
 // ============================================================================
 
 module dbk_tower_cal_regs
@@ -75,61 +75,44 @@ module dbk_tower_cal_regs
   end
 
   // --------------------------------------------------------------------------
-  // Shadow and active tables
-  // --------------------------------------------------------------------------
-  cal_table_t shadow_q;
-  cal_table_t active_q;
-  logic       write_en;
-
-  assign write_en = req_valid_q && req_write_q && !req_error_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q <= {(NUM_TOWERS * NUM_LAYERS) {CAL_WORD_RESET}};
-    end else if (write_en) begin
-      for (int t = 0; t < NUM_TOWERS; t++) begin
-        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-          if (req_tower_q == CAL_TOWER_W'(t) && req_layer_q == layer[0]) begin
-            shadow_q[t][layer] <= (shadow_q[t][layer] & ~req_bitmask_q) |
-                                  (req_wdata_q & req_bitmask_q);
-          end
-        end
-      end
-    end
-  end
-
-  // A write in the cycle of the commit misses that commit, as the
-  // nonblocking copy takes the old shadow value.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= {(NUM_TOWERS * NUM_LAYERS) {CAL_WORD_RESET}};
-    end else if (cfg_commit_i) begin
-      active_q <= shadow_q;
-    end
-  end
-
-  assign active_o = active_q;
-
-  // --------------------------------------------------------------------------
-  // Read: bank select, then final select
+  // Banks: write decode, read select, shadow and active words
   // --------------------------------------------------------------------------
   cal_word_t [ NUM_BANKS-1:0] bank_word;
   cal_word_t [ NUM_BANKS-1:0] bank_q;
   logic      [BANK_IDX_W-1:0] bank_idx_q;
   logic                       rd_valid_q;
   logic                       rd_error_q;
+  logic                       write_en;
 
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_word[b] = '0;
-      for (int i = 0; i < BANK_SIZE; i++) begin
-        if (b * BANK_SIZE + i < NUM_TOWERS && req_tower_q[BANK_W-1:0] == BANK_W'(i)) begin
-          bank_word[b] = shadow_q[b*BANK_SIZE+i][req_layer_q];
-        end
-      end
-    end
+  assign write_en = req_valid_q && req_write_q && !req_error_q;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    // verilog_format: off
+    localparam int FIRST  = b * BANK_SIZE;
+    localparam int TOWERS = (NUM_TOWERS - FIRST < BANK_SIZE) ? NUM_TOWERS - FIRST : BANK_SIZE;
+    // verilog_format: on
+
+    dbk_tower_cal_bank #(
+        .BANK     (b),
+        .BANK_SIZE(BANK_SIZE),
+        .TOWERS   (TOWERS)
+    ) u_bank (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .write_i  (write_en),
+        .tower_i  (req_tower_q),
+        .layer_i  (req_layer_q),
+        .wdata_i  (req_wdata_q),
+        .bitmask_i(req_bitmask_q),
+        .commit_i (cfg_commit_i),
+        .rdata_o  (bank_word[b]),
+        .active_o (active_o[FIRST+:TOWERS])
+    );
   end
 
+  // --------------------------------------------------------------------------
+  // Read: bank select, then final select
+  // --------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;

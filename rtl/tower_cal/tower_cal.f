@@ -1,4 +1,5 @@
 rtl/tower_cal/dbk_cal_pkg.sv
 rtl/tower_cal/dbk_tower_cal_layer.sv
+rtl/tower_cal/dbk_tower_cal_bank.sv
 rtl/tower_cal/dbk_tower_cal_regs.sv
 rtl/tower_cal/dbk_tower_cal.sv

@@ -258,6 +258,50 @@ module tb_tower_cal;
     foreach (active_m[t, l]) active_m[t][l] = shadow_m[t][l];
   endtask
 
+  // A write whose shadow load falls on the commit edge (commit_delay 0) misses
+  // that commit, and one a cycle earlier (commit_delay 1) makes it. The write
+  // request is driven on the first falling edge and loads the shadow word on
+  // the second rising edge after it.
+  task automatic write_with_commit(input int tower, input int layer, input logic [31:0] wdata,
+                                   input int commit_delay);
+    logic [31:0] old_shadow[NUM_TOWERS][LAYERS];
+    old_shadow = shadow_m;
+    fork
+      cal_write(tower, layer, wdata, 4'hF);
+      begin
+        @(negedge clk);
+        repeat (1 + commit_delay) @(negedge clk);
+        cfg_commit = 1'b1;
+        @(negedge clk);
+        cfg_commit = 1'b0;
+      end
+    join
+    if (commit_delay == 0) active_m = old_shadow;
+    else active_m = shadow_m;
+  endtask
+
+  // Both layers of a tower at unity, then both masked with the second write
+  // on the commit edge: the tower must stay valid with its hadronic energy.
+  task automatic commit_edge_case(input int tower);
+    logic [31:0] unity;
+    logic [31:0] masked;
+    unity  = 32'd64 << CAL_GAIN_LSB;
+    masked = unity | (32'h1 << CAL_MASK_BIT);
+    cal_write(tower, 0, unity, 4'hF);
+    cal_write(tower, 1, unity, 4'hF);
+    commit();
+    cal_write(tower, 0, masked, 4'hF);
+    write_with_commit(tower, 1, masked, 0);
+    checks++;
+    if (active_m[tower][1] != unity) fail("commit edge case: model did not miss the write");
+    send_crossing('0, 0);
+    drain();
+    cal_read_check(tower, 1);
+    write_with_commit(tower, 1, masked, 1);
+    send_crossing('0, 0);
+    drain();
+  endtask
+
   task automatic model_reset();
     foreach (shadow_m[t, l]) begin
       shadow_m[t][l] = CAL_RESET;
@@ -585,6 +629,12 @@ module tb_tower_cal;
     commit();
     for (int x = 0; x < RANDOM_XINGS; x++) send_crossing(random_fail_mask(), 0);
     drain();
+
+    // Writes on and just before the commit edge, in the first, a middle and
+    // the last bank
+    commit_edge_case(0);
+    commit_edge_case($urandom_range(1, NUM_TOWERS - 2));
+    commit_edge_case(NUM_TOWERS - 1);
 
     // Reset in mid-crossing, then an access in the first cycle after it
     fork
