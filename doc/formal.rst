@@ -29,6 +29,20 @@ Memories are replaced in the proofs by models whose read data is chosen
 freely by the solver in every read. A proof with such a model holds for any
 contents of the latency buffer, the derandomizer and the lane frame buffers.
 
+Clock gates need care in a proof. The model of ``dbk_clock_gate`` read with
+``SYNTHESIS`` is the function of the ASAP7 cell: a latch open while the clock
+is low and an AND with the clock. In a proof without ``multiclock on`` every
+flip-flop loads on every step whatever its clock, so registers on a gated
+clock would load when the gate is shut. A proof that contains a gate must
+therefore run with ``multiclock on``. No proof of ``make formal`` contains
+one, and the mutant proofs cut the calibration table (``dbk_tower_cal_regs``),
+the only user. ``dv/unit/tower_cal_regs/formal/clock_gate.sby`` proves the
+model itself with ``multiclock on`` (k-induction, depth 8): registers on the
+gated clock, and a second register on the gated clock fed by the first, hold
+what twins on the clock with a load enable hold, for free data, enables and
+test enables. A latch open on the wrong phase, or an AND without the latch,
+fails it.
+
 2. Proofs
 =========
 

@@ -391,3 +391,62 @@ with the whole build timed as one design.
 
 Delays are in ps. ``xing_tag_o`` of ``dbk_ctrl`` leaves a register, as section 3
 describes.
+
+9. Tower Calibration
+====================
+
+9.1 Structure
+-------------
+
+``dbk_tower_cal`` holds instances and wiring only.
+
+.. table:: Sub-modules of dbk_tower_cal
+
+   =======================  ========  ==================================================
+   Module                   Count     Function
+   =======================  ========  ==================================================
+   dbk_tower_cal_regs       1         Request register, banks, read select, response
+   dbk_tower_cal_bank       per 32    Shadow and active words of 32 towers, write
+                            towers    decode, read select, clock gates
+   dbk_tower_cal_ctrl       1         Control pipeline, words seen, tag and mask outputs
+   dbk_tower_cal_select     per lane  Data capture, one-hot word select, table select,
+                                      two ``dbk_tower_cal_layer`` slices per slot
+   dbk_tower_cal_assemble   per lane  Assembly buffer (words 0 to 7), failed-lane and
+                                      unseen-word masking, stream register
+   =======================  ========  ==================================================
+
+9.2 Calibration table
+---------------------
+
+The table holds a shadow and an active word (29 bits) per tower and layer, in
+banks of 32 towers (NUM_TOWERS / 32 banks, the last one partial). Its
+flip-flops have no load multiplexer: they are clocked through
+``dbk_clock_gate`` (ASAP7 ``ICGx1_ASAP7_75t_R`` under ``DBK_ASAP7_MACROS``, a
+latch open while the clock is low and an AND otherwise).
+
+* Shadow: one gate per word. A write reads the addressed word through the
+  bank's read select, merges the byte lanes of PSTRB into it once per bank, and
+  opens the gate of that word only. A write without strobes opens no gate.
+* Active: one gate per bank, opened by ``cfg_commit``, loading every active
+  word of the bank from its shadow word.
+* All gates are open while the reset is asserted, through the test enable of
+  the cell, so that the reset is applied at clock edges as for registers on
+  ``clk_i``. The asynchronous reset alone clears the table in hardware.
+
+.. table:: Calibration table timing, cycles after the request
+
+   ==========================  =====  ==================================================
+   Event                       Cycle  Note
+   ==========================  =====  ==================================================
+   Request registered          1      Range decode only before the register
+   Shadow word loaded          2      Gated clock edge of the word
+   Response ready              3      PRDATA is the word before the write
+   Active copy loaded          --     Edge of the cycle of ``cfg_commit``; a shadow
+                                      write on the same edge misses that commit
+   ==========================  =====  ==================================================
+
+Gate enables come from registers on the rising edge of ``clk_i`` (the request
+register, ``cfg_commit``). The gated edge is the ``clk_i`` edge itself, so the
+table samples the same values as registers on ``clk_i`` at that edge. OpenSTA
+times the enable of each gate against its clock pin from the Liberty setup and
+hold arcs of the cell.
