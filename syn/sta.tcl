@@ -166,6 +166,33 @@ proc summarize {check corner count handle} {
 }
 
 # ----------------------------------------------------------------------------
+# Clock gates
+# ----------------------------------------------------------------------------
+# The enable (ENA) of each integrated clock gate is timed against its clock
+# pin by the setup and hold arcs of the cell's Liberty model. Their worst paths
+# are summarized apart from the register paths.
+proc summarize_gates {corner handle} {
+  set enables [get_pins -quiet -hierarchical */ENA]
+  puts $handle "clock_gate_enables [llength $enables]"
+  if {[llength $enables] == 0} {
+    return
+  }
+  foreach check {max min} {
+    set ends [find_timing_paths -to $enables -path_delay $check -corner $corner \
+                -group_path_count 3 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      puts $handle "clock_gate_${check}_paths 0"
+      continue
+    }
+    set worst [sta::time_sta_ui [[lindex $ends 0] slack]]
+    puts $handle [format "clock_gate_%s_wns %.1f" $check $worst]
+    foreach path_end $ends {
+      puts $handle "clock_gate_${check}_path [path_summary $path_end]"
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Unit boundaries
 # ----------------------------------------------------------------------------
 # Every data output of a unit is followed across the hierarchy to its driving
@@ -270,7 +297,14 @@ foreach corner $corners {
   puts $handle "corner $corner"
   summarize max $corner 10 $handle
   summarize min $corner 10 $handle
+  summarize_gates $corner $handle
   close $handle
+
+  set enables [get_pins -quiet -hierarchical */ENA]
+  if {[llength $enables] > 0} {
+    report_checks -to $enables -path_delay max -corner $corner -digits 1 >> $report
+    report_checks -to $enables -path_delay min -corner $corner -digits 1 >> $report
+  }
 }
 
 if {[llength $units] > 0} {
