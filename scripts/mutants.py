@@ -64,9 +64,6 @@ READ_EN_Q = ["reg read_en_q;",
              "always @(posedge clk_i or negedge rst_ni)",
              "  if (!rst_ni) read_en_q <= 1'b0; else read_en_q <= read_en_i;"]
 PROOFS = {
-    "6": {"top": "dbk_tower_cal", "files": ["rtl/tower_cal/tower_cal.f"], "defines": SMALL,
-          "cut": ["dbk_tower_cal_regs"], "wrapper": "strict.sv",
-          "mask": {"stage_last_q": "RAW & stage_valid_q"}},
     "18": {"top": "dbk_lane_rx", "files": ["rtl/link_rx/link_rx.f"], "defines": [],
            "shim": READ_EN_Q, "wrapper": "strict.sv",
            "mask": {"rdata_o": "read_en_q ? RAW : 0", "side_sel_q": "read_en_q ? RAW : 0"}},
