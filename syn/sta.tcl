@@ -170,7 +170,7 @@ proc summarize {check corner count handle} {
 # ----------------------------------------------------------------------------
 # The enable (ENA) of each integrated clock gate is timed against its clock
 # pin by the setup and hold arcs of the cell's Liberty model. Their worst paths
-# are summarized apart from the register paths.
+# are summarized in clock_gates_<corner>.txt, apart from the register paths.
 proc summarize_gates {corner handle} {
   set enables [get_pins -quiet -hierarchical */ENA]
   puts $handle "clock_gate_enables [llength $enables]"
@@ -297,6 +297,11 @@ foreach corner $corners {
   puts $handle "corner $corner"
   summarize max $corner 10 $handle
   summarize min $corner 10 $handle
+  close $handle
+
+  # Kept apart from timing_<corner>.txt, whose lines syn/summary.py parses
+  set handle [open $out_dir/clock_gates_$corner.txt w]
+  puts $handle "corner $corner"
   summarize_gates $corner $handle
   close $handle
 
