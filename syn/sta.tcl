@@ -166,6 +166,33 @@ proc summarize {check corner count handle} {
 }
 
 # ----------------------------------------------------------------------------
+# Clock gates
+# ----------------------------------------------------------------------------
+# The enable (ENA) of each integrated clock gate is timed against its clock
+# pin by the setup and hold arcs of the cell's Liberty model. Their worst paths
+# are summarized in clock_gates_<corner>.txt, apart from the register paths.
+proc summarize_gates {corner handle} {
+  set enables [get_pins -quiet -hierarchical */ENA]
+  puts $handle "clock_gate_enables [llength $enables]"
+  if {[llength $enables] == 0} {
+    return
+  }
+  foreach check {max min} {
+    set ends [find_timing_paths -to $enables -path_delay $check -corner $corner \
+                -group_path_count 3 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      puts $handle "clock_gate_${check}_paths 0"
+      continue
+    }
+    set worst [sta::time_sta_ui [[lindex $ends 0] slack]]
+    puts $handle [format "clock_gate_%s_wns %.1f" $check $worst]
+    foreach path_end $ends {
+      puts $handle "clock_gate_${check}_path [path_summary $path_end]"
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Unit boundaries
 # ----------------------------------------------------------------------------
 # Every data output of a unit is followed across the hierarchy to its driving
@@ -271,6 +298,18 @@ foreach corner $corners {
   summarize max $corner 10 $handle
   summarize min $corner 10 $handle
   close $handle
+
+  # Kept apart from timing_<corner>.txt, whose lines syn/summary.py parses
+  set handle [open $out_dir/clock_gates_$corner.txt w]
+  puts $handle "corner $corner"
+  summarize_gates $corner $handle
+  close $handle
+
+  set enables [get_pins -quiet -hierarchical */ENA]
+  if {[llength $enables] > 0} {
+    report_checks -to $enables -path_delay max -corner $corner -digits 1 >> $report
+    report_checks -to $enables -path_delay min -corner $corner -digits 1 >> $report
+  }
 }
 
 if {[llength $units] > 0} {
