@@ -25,6 +25,13 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --output-split 20000 $(COV_FLAGS)
 RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# The models and the mutant copies compile many identical C++ files (the
+# Verilator runtime, unchanged modules), so ccache is used where it is installed
+ifeq ($(origin OBJCACHE),undefined)
+export OBJCACHE   := $(if $(shell command -v ccache),ccache)
+endif
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 # A change of the model flags rebuilds every model
 MODEL_STAMP := $(BUILD)/model_flags.txt
 $(shell mkdir -p $(BUILD) && (echo '$(SIM_FLAGS)' | cmp -s - $(MODEL_STAMP) \
