@@ -28,11 +28,26 @@ package dbk_egamma_pkg;
   localparam int EG_REACH = 2;
   localparam int EG_WIN_ROWS = ROWS_PER_GROUP + 2 * EG_REACH;
   localparam int EG_TILE_ROWS = ROWS_PER_GROUP / EG_TILE;
-  // Group whose rows complete the windows of core group 0
+  localparam int EG_TILE_POS_W = $clog2(EG_TILE);
+  localparam int EG_QUAD_ROWS = ROWS_PER_GROUP + 1;
+  // Groups whose rows complete the windows of the first and last core group
   localparam int EG_FIRST_GROUP = FIRST_CORE_GROUP + 1;
+  localparam int EG_LAST_GROUP = EG_FIRST_GROUP + CORE_GROUPS - 1;
+  localparam int EG_BATCH_W = $clog2(CORE_GROUPS + 1);
+
+  // --------------------------------------------------------------------------
+  // Pipeline
+  // --------------------------------------------------------------------------
+  // verilog_format: off
+  localparam int EG_WINDOW_STAGES = 1;  // row quantities into the line buffer
+  localparam int EG_SEED_STAGES   = 1;  // 3x3 maxima beside the window sums
+  localparam int EG_TILE_STAGES   = 1;  // tile select and cluster energy
+  localparam int EG_CUT_STAGES    = 3;  // products, cuts, candidates
+  // verilog_format: on
 
   // Last cluster batch, cycles after the first row group of the stream
-  localparam int EG_LAST_BATCH_DELAY = CORE_GROUPS + 7;
+  localparam int EG_LAST_BATCH_DELAY = EG_LAST_GROUP + EG_WINDOW_STAGES + EG_SEED_STAGES +
+      EG_TILE_STAGES + EG_CUT_STAGES;
 
   // --------------------------------------------------------------------------
   // Per-column quantities of one array row, core columns only
@@ -52,6 +67,25 @@ package dbk_egamma_pkg;
     eg_column_t [CORE_PHI-1:0]        column;
     logic [CORE_PHI:0][EG_PAIR_W-1:0] pair;
   } eg_row_t;
+
+  // --------------------------------------------------------------------------
+  // Batch control and tile candidates
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  valid;
+    logic [EG_BATCH_W-1:0] batch;
+  } eg_ctl_t;
+
+  // Seed of one 2x2 tile, with its row and column inside the tile
+  typedef struct packed {
+    logic                     seed;
+    logic                     sat;
+    logic [EG_TILE_POS_W-1:0] row;
+    logic [EG_TILE_POS_W-1:0] col;
+    logic [EG_HAD9_W-1:0]     had;
+    logic [EG_RING_W-1:0]     ring;
+    logic [EG_CLUSTER_W-1:0]  energy;
+  } eg_tile_t;
 
   typedef struct packed {
     logic [ET_W-1:0]      seed_threshold;
