@@ -391,3 +391,98 @@ with the whole build timed as one design.
 
 Delays are in ps. ``xing_tag_o`` of ``dbk_ctrl`` leaves a register, as section 3
 describes.
+
+9. Electron/Photon Finder
+=========================
+
+9.1 Pipeline
+------------
+
+``dbk_egamma`` contains its register block and the sub-blocks below, which
+form one feed-forward pipeline over the row-group stream. Every output of a
+sub-block leaves a register, except the window batch control, which passes a
+few gates after the line buffer registers. The sub-blocks are listed in the
+table below, with the register stages each one adds.
+
+.. table:: Electron/photon sub-blocks
+
+   =================  ======  ===================================================
+   Sub-block          Stages  Function
+   =================  ======  ===================================================
+   dbk_egamma_row     1       Quantities of one array row (one per group row)
+   dbk_egamma_window  0       Line buffer, eight-row window, batch number
+   dbk_egamma_maxima  1       3x3 local maxima, seed threshold, saturation
+   dbk_egamma_sums    1       2x2 EM sums, 3x3 hadronic sums, ring sums
+   dbk_egamma_tile    1       Seed of each 2x2 tile, cluster energy
+   dbk_egamma_cut     3       Fraction products, veto and isolation, candidates
+   =================  ======  ===================================================
+
+``dbk_egamma_maxima`` and ``dbk_egamma_sums`` read the same window and run in
+parallel. Each row instance reduces its row to the per-column quantities that
+the 3x3 and 5x5 neighbourhoods need (EM value, the row maximum of three, the
+three-tower hadronic sum, the five-tower total, the two outer totals and the
+saturation flag), together with the EM sums of adjacent column pairs. The
+maxima and sums then add these over rows.
+
+9.2 Tile candidates
+-------------------
+
+At most one seed lands in a 2x2 tile, so ``dbk_egamma_tile`` builds each field
+of a tile (seed flag, saturation, hadronic and ring sums, row and column inside
+the tile) as a one-hot AND-OR over its four positions. It also selects the four
+2x2 sums that contain the seed and takes their maximum as the cluster energy.
+The two fraction products (EG_HAD_FRACTION and EG_ISO_FRACTION times the
+cluster energy) and the two comparisons against 128 times the hadronic and ring
+sums are therefore formed once per tile, which gives 2 x EG_BATCH multipliers
+(64 in the default build). A tile without a seed carries zeros and leaves as
+the all-zero object.
+
+9.3 Timing
+----------
+
+Group g of the stream is on the input in cycle R + g, where R is the cycle of
+``rows_first``. The window of core group b is complete when group
+EG_FIRST_GROUP + b has been registered, and its batch leaves the stages of
+section 9.1 after that. ``dbk_egamma_pkg`` adds the stage counts of the
+sub-blocks (EG_WINDOW_STAGES, EG_SEED_STAGES, EG_TILE_STAGES and
+EG_CUT_STAGES) to the group of the last batch to give EG_LAST_BATCH_DELAY,
+which ``dbk_top`` uses to place the output formatter. The figures are given in
+the table below.
+
+.. table:: Electron/photon batch timing
+
+   =====================  ==========================  =============  ===========
+   Event                  Cycle                       Default build  Small build
+   =====================  ==========================  =============  ===========
+   Batch of core group b  R + EG_FIRST_GROUP + b + 6  R + 8 + b      R + 8
+   Last batch             R + EG_LAST_BATCH_DELAY     R + 11         R + 8
+   =====================  ==========================  =============  ===========
+
+An assertion in ``dbk_egamma`` checks that the last batch is valid exactly
+EG_LAST_BATCH_DELAY cycles after every ``rows_first``, and the sub-blocks take
+their batch control through delay lines of their own stage counts.
+
+9.4 Size
+--------
+
+The small build of ``dbk_egamma`` was synthesized with its hierarchy kept
+(make synth-unit SYN_CONFIG=small UNIT=dbk_egamma). The cell counts of the
+sub-blocks are given in the table below.
+
+.. table:: Electron/photon cells, small build
+
+   ==============================  ======
+   Block                           Cells
+   ==============================  ======
+   dbk_egamma_row (each of four)   6,952
+   dbk_egamma_window, local        20,472
+   dbk_egamma_maxima               3,436
+   dbk_egamma_sums                 15,361
+   dbk_egamma_tile                 5,446
+   dbk_egamma_cut                  9,532
+   dbk_param_regs                  514
+   dbk_egamma, whole               82,569
+   ==============================  ======
+
+The worst setup slack of the unit timed alone at the slow corner is 1105 ps,
+on the row quantities of ``dbk_egamma_row``.
