@@ -486,9 +486,8 @@ describes.
 9. Tower Calibration
 =============
 
-
-10.1 Structure
---------------
+9.1 Structure
+-------------
 
 ``dbk_tower_cal`` holds instances and wiring only.
 
@@ -507,8 +506,8 @@ describes.
                                       unseen-word masking, stream register
    =======================  ========  ==================================================
 
-10.2 Calibration table
-----------------------
+9.2 Calibration table
+---------------------
 
 The table holds a shadow and an active word (29 bits) per tower and layer, in
 banks of 32 towers (NUM_TOWERS / 32 banks, the last one partial). Its
@@ -594,7 +593,7 @@ the all-zero object.
 Group g of the stream is on the input in cycle R + g, where R is the cycle of
 ``rows_first``. The window of core group b is complete when group
 EG_FIRST_GROUP + b has been registered, and its batch leaves the stages of
-section 9.1 after that. ``dbk_egamma_pkg`` adds the stage counts of the
+section 10.1 after that. ``dbk_egamma_pkg`` adds the stage counts of the
 sub-blocks (EG_WINDOW_STAGES, EG_SEED_STAGES, EG_TILE_STAGES and
 EG_CUT_STAGES) to the group of the last batch to give EG_LAST_BATCH_DELAY,
 which ``dbk_top`` uses to place the output formatter. The figures are given in
