@@ -484,7 +484,7 @@ Delays are in ps. ``xing_tag_o`` of ``dbk_ctrl`` leaves a register, as section 3
 describes.
 
 9. Tower Calibration
-=============
+====================
 
 9.1 Structure
 -------------
