@@ -45,7 +45,8 @@ def parse_stat(path):
             continue
         if name is None:
             continue
-        if re.match(r"^\s*\d+\s+(?:[\d.eE+-]+\s+)?cells\s*$", line):
+        # A module of instances only has a submodule list and no cell line
+        if re.match(r"^\s*\d+\s+(?:[\d.eE+-]+\s+)?(?:cells|- submodules)\s*$", line):
             in_cells = True
             continue
         if in_cells:

@@ -33,7 +33,7 @@ SYN_UNITS := u_tower_cal:dbk_tower_cal   \
 
 SYN_INSTS   := $(foreach u,$(SYN_UNITS),$(word 1,$(subst :, ,$(u))))
 syn_module   = $(word 2,$(subst :, ,$(filter $(1):%,$(SYN_UNITS))))
-syn_rtl      = $(wildcard rtl/common/*.sv rtl/common/*.svh rtl/top/dbk_top.sv \
+syn_rtl      = $(wildcard rtl/common/*.sv rtl/common/*.svh rtl/top/*.sv \
                  rtl/$(patsubst dbk_%,%,$(call syn_module,$(1)))/*.sv)
 SYN_ALL_RTL := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f rtl/*/*.f)
 
