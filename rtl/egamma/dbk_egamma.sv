@@ -180,20 +180,6 @@ module dbk_egamma
     end
   end
 
-  // Seed-stage names read by the cover module bound into dbk_top, which
-  // lint does not see.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    fire;
-  logic [       GROUP_W-1:0]               current_group_q;
-  logic                                    win_valid_q;
-  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] win_seed_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign fire            = window_ctl.valid;
-  assign current_group_q = GROUP_W'(window_ctl.batch) + GROUP_W'(EG_FIRST_GROUP);
-  assign win_valid_q     = seed_ctl.valid;
-  assign win_seed_q      = seeds;
-
   `DBK_ASSERT(last_batch_delay_a, (eg_valid_o && eg_last) == first_seen_q[EG_LAST_BATCH_DELAY-1],
               clk_i, rst_ni)
   `DBK_ASSERT(stream_starts_at_first_a, rows_valid_i |-> (rows_first_i || started_q), clk_i, rst_ni)

@@ -117,31 +117,31 @@ module dbk_jet
   localparam int PICK_STAGE = SEED_STAGES - 1;
   localparam int OUT_STAGE = JET_STAGES - 1;
 
-  batch_ctl_t [JET_STAGES-1:0] ctl_q;
+  batch_ctl_t [JET_STAGES-1:0] batch_ctl;
 
   dbk_jet_batch u_batch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rows_valid_i(rows_valid_i),
       .rows_group_i(rows_group_i),
-      .ctl_o       (ctl_q)
+      .ctl_o       (batch_ctl)
   );
 
   // ==========================================================================
   // Tile select
   // ==========================================================================
-  tile_pick_t [JET_BATCH-1:0] pick_q;
+  tile_pick_t [JET_BATCH-1:0] picks;
 
   dbk_jet_tile u_tile (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .valid_i   (ctl_q[PICK_STAGE].valid),
+      .valid_i   (batch_ctl[PICK_STAGE].valid),
       .seed_i    (seeds),
       .sum_i     (jet_sums),
       .sat_i     (jet_sats),
       .pu_valid_i(pu_valid_i),
       .pu_i      (pu_i),
-      .pick_o    (pick_q)
+      .pick_o    (picks)
   );
 
   // ==========================================================================
@@ -150,11 +150,11 @@ module dbk_jet
   dbk_jet_cand u_cand (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .pick_valid_i(ctl_q[PICK_STAGE+1].valid),
-      .pick_row_i  (ctl_q[PICK_STAGE+1].tile_row),
-      .pick_i      (pick_q),
-      .out_valid_i (ctl_q[OUT_STAGE].valid),
-      .out_first_i (ctl_q[OUT_STAGE].first),
+      .pick_valid_i(batch_ctl[PICK_STAGE+1].valid),
+      .pick_row_i  (batch_ctl[PICK_STAGE+1].tile_row),
+      .pick_i      (picks),
+      .out_valid_i (batch_ctl[OUT_STAGE].valid),
+      .out_first_i (batch_ctl[OUT_STAGE].first),
       .jet_valid_o (jet_valid_o),
       .jet_first_o (jet_first_o),
       .jet_cand_o  (jet_cand_o)
@@ -169,7 +169,7 @@ module dbk_jet
   logic [JET_LAST_BATCH_DELAY-1:0] first_line_q;
 
   assign next_group = rows_group_i + 1'b1;
-  assign last_batch = jet_valid_o && (ctl_q[OUT_STAGE].tile_row == GROUP_W'(CORE_GROUPS - 1));
+  assign last_batch = jet_valid_o && (batch_ctl[OUT_STAGE].tile_row == GROUP_W'(CORE_GROUPS - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -80,7 +80,7 @@ module dbk_link_rx
   // Lane receivers
   // ==========================================================================
   // The read controls keep the register names of dbk_link_align.
-  logic                  decide_q;
+  logic                  decide;
   logic [     TAG_W-1:0] decide_expected_q;
   logic                  read_active_q;
   logic [WORD_IDX_W-1:0] read_word_q;
@@ -95,7 +95,7 @@ module dbk_link_rx
         .lock_good_i(lock_good),
         .lock_bad_i (lock_bad),
         .bcn_limit_i(bcn_limit),
-        .decide_i   (decide_q),
+        .decide_i   (decide),
         .expected_i (decide_expected_q),
         .read_en_i  (read_active_q),
         .read_word_i(read_word_q),
@@ -120,7 +120,7 @@ module dbk_link_rx
       .xing_tag_i     (xing_tag_i),
       .align_latency_i(align_latency),
       .lane_status_i  (lane_status),
-      .decide_o       (decide_q),
+      .decide_o       (decide),
       .expected_o     (decide_expected_q),
       .read_en_o      (read_active_q),
       .read_word_o    (read_word_q),
