@@ -47,7 +47,7 @@ module dbk_jet
       }
   };
   localparam reg_range_t [0:0] REG_RANGES = '{
-      '{first: JET_SEED_THRESHOLD_ADDR, last: JET_SEED_THRESHOLD_ADDR + 20'h3F}
+      '{first: JET_SEED_THRESHOLD_ADDR, last: JET_PHYS_END}
   };
 
   logic [THRESHOLD_W-1:0] threshold_active;

@@ -18,179 +18,96 @@ module dbk_jet_seed
   `include "dbk_assert.svh"
 
   // ==========================================================================
-  // Vertical 3-sums
-  // ==========================================================================
-  logic [ROWS_PER_GROUP-1:0][PHI-1:0][V3_W-1:0] v3_d;
-  logic [ROWS_PER_GROUP-1:0][PHI-1:0][V3_W-1:0] v3_q;
-
-  // The row below the block comes straight from the stream, so its two
-  // layers enter the carry-save tree instead of a separate total adder.
-  always_comb begin
-    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-      for (int c = 0; c < PHI; c++) begin
-        if (r == 0) begin
-          v3_d[r][c] = V3_W'(above_i[c].total) + V3_W'(totals_i[r][c].total)
-                     + V3_W'(totals_i[r+1][c].total);
-        end else if (r == ROWS_PER_GROUP - 1) begin
-          v3_d[r][c] = V3_W'(totals_i[r-1][c].total) + V3_W'(totals_i[r][c].total)
-                     + V3_W'(below_i[c].em) + V3_W'(below_i[c].had);
-        end else begin
-          v3_d[r][c] = V3_W'(totals_i[r-1][c].total) + V3_W'(totals_i[r][c].total)
-                     + V3_W'(totals_i[r+1][c].total);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    v3_q <= v3_d;
-  end
-
-  // ==========================================================================
   // 3x3 sums and the frame of three blocks
   // ==========================================================================
-  logic [ROWS_PER_GROUP-1:0][COL_HI:COL_LO][SEED_SUM_W-1:0] s3_d;
+  // The 7x7 window leaves the last frame row to the shift alone.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [FRAME_ROWS-1:WINDOW_LO][COL_HI:COL_LO][SEED_SUM_W-1:0] frame_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-      for (int c = COL_LO; c <= COL_HI; c++) begin
-        s3_d[r][c] = SEED_SUM_W'(v3_q[r][c]);
-        if (c > 0) begin
-          s3_d[r][c] = s3_d[r][c] + SEED_SUM_W'(v3_q[r][c-1]);
-        end
-        if (c < PHI - 1) begin
-          s3_d[r][c] = s3_d[r][c] + SEED_SUM_W'(v3_q[r][c+1]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int f = WINDOW_LO; f < FRAME_ROWS - ROWS_PER_GROUP; f++) begin
-      frame_q[f] <= frame_q[f+ROWS_PER_GROUP];
-    end
-    for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-      frame_q[FRAME_ROWS-ROWS_PER_GROUP+r] <= s3_d[r];
-    end
-  end
+  dbk_jet_seed_frame u_frame (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .totals_i(totals_i),
+      .above_i (above_i),
+      .below_i (below_i),
+      .frame_o (frame_q)
+  );
 
   // ==========================================================================
-  // Vertical maximum
+  // Vertical maximum in column slices
   // ==========================================================================
   // verilog_format: off
-  localparam int SPAN_LO = WINDOW_LO;
-  localparam int SPAN_HI = WINDOW_HI - SPAN + 1;
+  localparam int SLICES     = 2;
+  localparam int SLICE_COLS = (COL_HI - COL_LO + 1) / SLICES;
   // verilog_format: on
 
-  seed_key_t [WINDOW_HI:WINDOW_LO][COL_HI:COL_LO] frame_key;
-  seed_key_t [SPAN_HI:SPAN_LO][COL_HI:COL_LO] span_d;
-  seed_key_t [SPAN_HI:SPAN_LO][COL_HI:COL_LO] span_q;
-  seed_key_t [ROWS_PER_GROUP-1:0][COL_HI:COL_LO] column_d;
-  seed_key_t [ROWS_PER_GROUP-1:0][COL_HI:COL_LO] column_q;
+  // The column count is even in every build, so both slices are alike.
+  if (SLICES * SLICE_COLS != COL_HI - COL_LO + 1) begin : g_slice_check
+    $error("seed columns do not split into equal slices");
+  end
 
-  always_comb begin
-    for (int f = WINDOW_LO; f <= WINDOW_HI; f++) begin
-      for (int c = COL_LO; c <= COL_HI; c++) begin
-        frame_key[f][c] = make_key(frame_q[f][c], FRAME_W'(f), PHI_W'(c));
+  logic [ROWS_PER_GROUP-1:0][COL_HI:COL_LO][SEED_SUM_W-1:0] column_sum_q;
+  logic [ROWS_PER_GROUP-1:0][COL_HI:COL_LO][   FRAME_W-1:0] column_row_q;
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    logic [WINDOW_HI:WINDOW_LO][SLICE_COLS-1:0][SEED_SUM_W-1:0] frame;
+    logic [ ROWS_PER_GROUP-1:0][SLICE_COLS-1:0][SEED_SUM_W-1:0] sum_q;
+    logic [ ROWS_PER_GROUP-1:0][SLICE_COLS-1:0][   FRAME_W-1:0] row_q;
+
+    for (genvar c = 0; c < SLICE_COLS; c++) begin : g_col
+      for (genvar f = WINDOW_LO; f <= WINDOW_HI; f++) begin : g_frame
+        assign frame[f][c] = frame_q[f][COL_LO+SLICE_COLS*s+c];
+      end
+      for (genvar i = 0; i < ROWS_PER_GROUP; i++) begin : g_row
+        assign column_sum_q[i][COL_LO+SLICE_COLS*s+c] = sum_q[i][c];
+        assign column_row_q[i][COL_LO+SLICE_COLS*s+c] = row_q[i][c];
       end
     end
-  end
 
-  always_comb begin
-    for (int j = SPAN_LO; j <= SPAN_HI; j++) begin
-      for (int c = COL_LO; c <= COL_HI; c++) begin
-        span_d[j][c] = key_max(key_max(frame_key[j][c], frame_key[j+1][c]),
-                               key_max(frame_key[j+2][c], frame_key[j+3][c]));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    span_q <= span_d;
-  end
-
-  always_comb begin
-    for (int i = 0; i < ROWS_PER_GROUP; i++) begin
-      for (int c = COL_LO; c <= COL_HI; c++) begin
-        column_d[i][c] = span_q[SEED_ROW+i-JET_HALF][c];
-        for (int m = 1; m < NUM_COVER; m++) begin
-          column_d[i][c] = key_max(column_d[i][c], span_q[SEED_ROW+i-JET_HALF+cover_offset(m)][c]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    column_q <= column_d;
+    dbk_jet_seed_vmax #(
+        .COLS(SLICE_COLS)
+    ) u_vmax (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .frame_i(frame),
+        .sum_o  (sum_q),
+        .row_o  (row_q)
+    );
   end
 
   // ==========================================================================
   // Horizontal maximum
   // ==========================================================================
-  // verilog_format: off
-  localparam int HSPAN_LO = COL_LO;
-  localparam int HSPAN_HI = COL_HI - SPAN + 1;
-  // verilog_format: on
+  seed_key_t [ROWS_PER_GROUP-1:0][COL_HI-SPAN+1:COL_LO]                 hspan_q;
+  logic      [ROWS_PER_GROUP-1:0][        CORE_PHI-1:0][SEED_SUM_W-1:0] own_sum_q;
+  logic      [ROWS_PER_GROUP-1:0][        CORE_PHI-1:0]                 own_row_q;
+  logic      [ROWS_PER_GROUP-1:0][        CORE_PHI-1:0]                 eligible_q;
 
-  seed_key_t [ROWS_PER_GROUP-1:0][HSPAN_HI:HSPAN_LO] hspan_d;
-  seed_key_t [ROWS_PER_GROUP-1:0][HSPAN_HI:HSPAN_LO] hspan_q;
-  seed_key_t [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] own_q;
-  logic      [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] own_row_d;
-  logic      [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] own_row_q;
-  logic      [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] eligible_d;
-  logic      [ROWS_PER_GROUP-1:0][     CORE_PHI-1:0] eligible_q;
-
-  always_comb begin
-    for (int i = 0; i < ROWS_PER_GROUP; i++) begin
-      for (int j = HSPAN_LO; j <= HSPAN_HI; j++) begin
-        hspan_d[i][j] = key_max(key_max(column_q[i][j], column_q[i][j+1]),
-                                key_max(column_q[i][j+2], column_q[i][j+3]));
-      end
-      for (int c = 0; c < CORE_PHI; c++) begin
-        own_row_d[i][c] = column_q[i][HALO+c].row_rank == ~FRAME_W'(SEED_ROW + i);
-        eligible_d[i][c] = (column_q[i][HALO+c].sum >= threshold_i)
-                         && (column_q[i][HALO+c].sum != '0);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    hspan_q    <= hspan_d;
-    own_row_q  <= own_row_d;
-    eligible_q <= eligible_d;
-    for (int i = 0; i < ROWS_PER_GROUP; i++) begin
-      for (int c = 0; c < CORE_PHI; c++) begin
-        own_q[i][c] <= column_q[i][HALO+c];
-      end
-    end
-  end
+  dbk_jet_seed_hmax u_hmax (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .column_sum_i(column_sum_q),
+      .column_row_i(column_row_q),
+      .threshold_i (threshold_i),
+      .hspan_o     (hspan_q),
+      .own_sum_o   (own_sum_q),
+      .own_row_o   (own_row_q),
+      .eligible_o  (eligible_q)
+  );
 
   // ==========================================================================
   // Seed flags
   // ==========================================================================
-  // A position is a seed when the winner of its column window is itself and
-  // that winner is at least every partial maximum of its row window.
-  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] seed_d;
-  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] seed_q;
-
-  always_comb begin
-    for (int i = 0; i < ROWS_PER_GROUP; i++) begin
-      for (int c = 0; c < CORE_PHI; c++) begin
-        seed_d[i][c] = own_row_q[i][c] && eligible_q[i][c];
-        for (int m = 0; m < NUM_COVER; m++) begin
-          seed_d[i][c] = seed_d[i][c] &&
-              (own_q[i][c] >= hspan_q[i][HALO+c-JET_HALF+cover_offset(m)]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    seed_q <= seed_d;
-  end
-
-  assign seed_o = seed_q;
+  dbk_jet_seed_flag u_flag (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .hspan_i   (hspan_q),
+      .own_sum_i (own_sum_q),
+      .own_row_i (own_row_q),
+      .eligible_i(eligible_q),
+      .seed_o    (seed_o)
+  );
 
   // ==========================================================================
   // Assertions
