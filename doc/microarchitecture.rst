@@ -38,22 +38,38 @@ build, so they contain only instances and wiring, and their modules are laid
 out one by one. The modules of ``dbk_link_rx`` are listed in the Link Receive
 and Alignment Unit datasheet, section 1. The table below lists those of
 ``dbk_jet`` with their cell counts at the small build before layout, as
-``make synth-unit SYN_CONFIG=small UNIT=dbk_jet`` reports them (108,767 cells in
-all, none in ``dbk_jet`` itself).
+``make synth-unit SYN_CONFIG=small UNIT=dbk_jet`` reports them (109,181 cells in
+all, none in ``dbk_jet`` or ``dbk_jet_seed`` themselves). The counts of
+unchanged modules can differ by a few tens of cells from one synthesis run to
+the next.
 
 .. table:: Modules of dbk_jet
 
-   ================  =====================================================  ======
-   Module            Function                                               Cells
-   ================  =====================================================  ======
-   dbk_jet_feed      Tower totals, row taps, seed block and window frame    10,439
-   dbk_jet_seed      3x3 sums, separable maximum filter, seed flags         67,823
-   dbk_jet_sum       Window sums from vertical and horizontal strips        27,944
-   dbk_jet_batch     Valid, first flag and tile row of each batch stage     140
-   dbk_jet_tile      Seed, sum, saturation and pile-up term of each tile    1,379
-   dbk_jet_cand      Pile-up subtraction and candidate fields               600
-   dbk_param_regs    JET_SEED_THRESHOLD                                     442
-   ================  =====================================================  ======
+   ==================  ===================================================  ======
+   Module              Function                                             Cells
+   ==================  ===================================================  ======
+   dbk_jet_feed        Tower totals, row taps, seed block and window frame  10,438
+   dbk_jet_seed        Seed stage, instances and wiring only                0
+   dbk_jet_seed_frame  3x3 sums and the frame of three row groups           17,560
+   dbk_jet_seed_vmax   Vertical maximum of one column slice (two slices)    16,020
+   dbk_jet_seed_hmax   Horizontal maximum, own row and threshold tests      14,231
+   dbk_jet_seed_flag   Seed flags                                           4,371
+   dbk_jet_sum         Window sums from vertical and horizontal strips      28,025
+   dbk_jet_batch       Valid, first flag and tile row of each batch stage   140
+   dbk_jet_tile        Seed, sum, saturation and pile-up term of each tile  1,379
+   dbk_jet_cand        Pile-up subtraction and candidate fields             577
+   dbk_param_regs      JET_SEED_THRESHOLD                                   420
+   ==================  ===================================================  ======
+
+The seed stage is split at its pipeline registers, so every module of it drives
+its outputs from registers and the six stages of SEED_STAGES are unchanged. The
+vertical maximum is independent in every column, and all keys of one column
+share the column rank. It is therefore computed in two slices of equal width
+that leave the column rank out, and ``dbk_jet_seed_hmax`` puts it back before
+the horizontal maximum. Both slices have the same parameters, so one layout of
+``dbk_jet_seed_vmax`` serves both. ``dbk_jet_seed_flag`` builds the key of the
+own position from its sum and position. That key equals the column winner's
+whenever the winner is the position itself, and the flag is clear otherwise.
 
 2. Register Bus
 ===============
