@@ -33,7 +33,7 @@ module dbk_egamma
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  localparam addr_t REG_RANGE_END = EG_SEED_THRESHOLD_ADDR + 20'h3F;
+  localparam addr_t REG_RANGE_END = EG_PHYS_END;
   localparam reg_field_t [2:0] REG_FIELDS = '{
       '{
           addr: EG_SEED_THRESHOLD_ADDR,

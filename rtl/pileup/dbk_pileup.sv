@@ -62,7 +62,7 @@ module dbk_pileup
       }
   };
   localparam reg_range_t [0:0] REG_RANGES = '{
-      '{first: PU_THRESHOLD_ADDR, last: PU_THRESHOLD_ADDR + 20'h3F}
+      '{first: PU_THRESHOLD_ADDR, last: PU_PHYS_END}
   };
 
   logic [THRESHOLD_W-1:0] threshold_active;
