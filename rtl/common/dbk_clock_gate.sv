@@ -57,7 +57,9 @@ module dbk_clock_gate (
   // held across the high phase): it may change in the time step of a rising
   // edge, after that edge, or while the clock is low, but not later in the
   // high phase. It must be known at every rising edge once the clock runs.
-  // The test enable is exempt from the first rule.
+  // The test enable is exempt from the first rule, and so is an enable that
+  // changes while the test enable is asserted, because an asynchronous reset
+  // tied to the test enable clears enable registers at any time.
   realtime rise_time = 0.0;
   bit      checks_armed = 1'b0;
 
@@ -67,7 +69,7 @@ module dbk_clock_gate (
   end
 
   always @(en_i) begin
-    if (checks_armed && clk_i === 1'b1 && $realtime != rise_time) begin
+    if (checks_armed && test_en_i !== 1'b1 && clk_i === 1'b1 && $realtime != rise_time) begin
       enable_stable_a :
       assert (1'b0)
       else $error("%m: clock gate enable changed while the clock was high");

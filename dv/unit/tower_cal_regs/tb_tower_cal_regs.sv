@@ -4,7 +4,8 @@
 
 // dbk_tower_cal_regs (banks on gated clocks) and ref_tower_cal_regs (the table
 // as it was, on clk_i with load multiplexers) get the same random requests,
-// commits and resets. Their responses and active tables must agree after
+// commits and resets, some of them asserted in the middle of the high phase
+// of the clock. Their responses and active tables must agree after
 // every clock edge. The stimulus is driven from registers on the rising edge
 // in one half of the run (as the design drives it, the classic gated-clock
 // race) and on the falling edge in the other. Plain Verilog processes only,
@@ -23,7 +24,7 @@ module tb_tower_cal_regs;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
-  always #1 clk = ~clk;
+  always #2 clk = ~clk;
 
   reg_req_t   req;
   logic       commit;
@@ -104,6 +105,17 @@ module tb_tower_cal_regs;
     end
   end
 
+  // Asynchronous reset in the middle of the high phase, while gate enables
+  // may be high; the next rising edge releases it
+  int mid_resets = 0;
+
+  always @(posedge clk) begin
+    if (on_rise && rst_n && $urandom_range(0, 2999) == 0) begin
+      #1 rst_n = 1'b0;
+      mid_resets++;
+    end
+  end
+
   // Stimulus from the falling edge
   always @(negedge clk) begin
     if (!on_rise) begin
@@ -164,11 +176,11 @@ module tb_tower_cal_regs;
     repeat (cycles / 2) @(negedge clk);
     on_rise = 1'b0;
     repeat (cycles / 2) @(negedge clk);
-    $display("compared %0d cycles: %0d writes, %0d on a commit edge, %0d commits, %0d reset cycles",
-             compared, writes, edge_writes, commits, resets);
-    if (edge_writes == 0 || resets == 0) begin
+    $display("compared %0d cycles: %0d writes, %0d on a commit edge, %0d commits, %0d reset cycles, %0d resets in the high phase",
+             compared, writes, edge_writes, commits, resets, mid_resets);
+    if (edge_writes == 0 || resets == 0 || mid_resets == 0) begin
       errors++;
-      $display("ERROR: no write on a commit edge or no reset");
+      $display("ERROR: no write on a commit edge, no reset or no reset in the high phase");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
