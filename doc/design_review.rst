@@ -13,7 +13,9 @@ Dubreka-CJT Design Review
 The architecture was reviewed against the requirements before design work, and
 a second review of the plan followed. Each finding below is a failing case that
 the reviewers worked through the plan. Rows V1 and V2 were found later, by a
-formal proof and by layout. The table gives its severity, the fix now
+formal proof and by layout. Row C1 was found by a review of the calibration
+table on gated clocks, of the carry-save energy sums, of the common FIFO and of
+the unit timing constants of the top level, which found no other fault. The table gives its severity, the fix now
 in the design or the reason for none, and the make target that covers it. A
 finding marked "not yet covered" has no test or run yet and is also listed under
 known issues in the README.
@@ -117,3 +119,8 @@ known issues in the README.
      - A unit laid out alone with the input delays of the constraint file fails hold on every input path after clock tree synthesis, because the capturing registers sit about 240 ps after the clock port. Hold repair of dbk_spy runs out of buffers (-156.5 ps).
      - Every port delay is taken from the clock at one of the block's own registers (``-reference_pin``), so the insertion delay appears at both ends of a port path once clocks are propagated.
      - make pnr-dbk_spy, make pnr-dbk_ctrl (no hold violation after clock tree synthesis)
+   * - C1
+     - Medium
+     - The core reset asserts in the high phase of a clock cycle in which a table write or a commit holds a clock-gate enable high. The enable register clears at once, and the gate model's check that the enable is stable while the clock is high stops the simulation, although the latch is closed and the gated clock does not glitch.
+     - The check leaves out enable changes while the test enable, which the table ties to the reset, is asserted.
+     - unit-tower_cal_regs (resets asserted in the high phase of the clock)
