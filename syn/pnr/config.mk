@@ -66,11 +66,16 @@ export MACRO_PLACE_HALO = 2 2
 DBK_MACRO_TCL_dbk_readout = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
 DBK_MACRO_TCL_dbk_lane_rx = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
 
-# The RTL macro placer left the pins of two dbk_spy macros facing the back of
-# the next macro across a 4 um gap, which the router could not clear in time.
-DBK_MACRO_TCL_dbk_spy     = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
+# The spy RAMs did not route between facing stacks either, so each of them
+# is placed whole on a die edge, pins inward, behind a 10 um channel free of
+# rows. Its ports are kept off those two edges.
+DBK_MACRO_TCL_dbk_spy     = $(DBK_REPO)/syn/pnr/macro_edges.tcl
+DBK_ROWS_HALO_dbk_spy     = 10
 
 export MACRO_PLACEMENT_TCL = $(DBK_MACRO_TCL_$(DBK_BLOCK))
+ifneq ($(DBK_ROWS_HALO_$(DBK_BLOCK)),)
+export MACRO_ROWS_HALO_X = $(DBK_ROWS_HALO_$(DBK_BLOCK))
+endif
 export GDS_ALLOW_EMPTY  = fake.*
 
 # ----------------------------------------------------------------------------
@@ -83,7 +88,7 @@ export POST_FINAL_REPORT_TCL = $(DBK_REPO)/syn/pnr/block_report.tcl
 
 DBK_UTIL_default     = 45
 DBK_UTIL_dbk_readout = 40
-DBK_UTIL_dbk_spy     = 40
+DBK_UTIL_dbk_spy     = 30
 DBK_UTIL_dbk_lane_rx = 40
 
 # Blocks whose ports outnumber the pin slots of a die sized by their cells
@@ -101,10 +106,14 @@ ifneq ($(DBK_HOLD_MARGIN_$(DBK_BLOCK)),)
 export HOLD_SLACK_MARGIN = $(DBK_HOLD_MARGIN_$(DBK_BLOCK))
 endif
 
+# The spy logic is small beside the 2,048 data pins of its RAMs, so it is
+# spread wider than the default to give those nets room.
+DBK_DENSITY_dbk_spy = 0.40
+
 export CORE_UTILIZATION = $(or $(DBK_UTIL_$(DBK_BLOCK)),$(DBK_UTIL_default))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+export PLACE_DENSITY     = $(or $(DBK_DENSITY_$(DBK_BLOCK)),0.60)
 
 # ----------------------------------------------------------------------------
 # Pins
@@ -115,8 +124,10 @@ DBK_PINS_H_dbk_tower_stream    = M4 M6
 DBK_PINS_V_dbk_tower_stream    = M5 M7
 DBK_PIN_ARGS_dbk_tower_stream  = -min_distance 1 -min_distance_in_tracks
 
+DBK_PIN_ARGS_dbk_spy           = -exclude left:* -exclude right:*
+
 ifneq ($(DBK_PINS_H_$(DBK_BLOCK)),)
 export IO_PLACER_H     = $(DBK_PINS_H_$(DBK_BLOCK))
 export IO_PLACER_V     = $(DBK_PINS_V_$(DBK_BLOCK))
-export PLACE_PINS_ARGS = $(DBK_PIN_ARGS_$(DBK_BLOCK))
 endif
+export PLACE_PINS_ARGS = $(DBK_PIN_ARGS_$(DBK_BLOCK))
