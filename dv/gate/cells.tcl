@@ -10,8 +10,9 @@ set out_file $::env(GATE_CELLS_OUT)
 # ----------------------------------------------------------------------------
 # Cell functions
 # ----------------------------------------------------------------------------
-# Cells without a function (clock gates, fillers) are left out. The netlist
-# uses none of them, and a missing module stops the build.
+# Cells without a function that Yosys reads (clock gates, fillers) are left
+# out. The netlist uses no filler, the clock gate has its own model, and a
+# missing module stops the build.
 read_cell_libraries $::env(GATE_LIBS) [file dirname $out_file]
 
 # ----------------------------------------------------------------------------

@@ -9,6 +9,7 @@ GATE_NETLISTS  ?= $(call syn_netlists,small)
 GATE_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBS      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_MACROS    := $(wildcard dv/gate/fake*.v)
+GATE_ICG       := dv/gate/ICGx1_ASAP7_75t_R.v
 GATE_TIMED     := /usr/bin/time -v -o
 
 .PHONY: gate gate-reset gate-top gate-ctrl
@@ -52,9 +53,11 @@ gate-reset: $(GATE_NETLISTS)
 # its Liberty function, because flattening all units in one run needs more
 # memory than this machine can spare. The glue netlist of dbk_top keeps its
 # cells, which Verilator takes from models that Yosys writes from the same
-# Liberty files. Coverage is left out, and gcc runs without optimization
-# because the testbench alone takes it about eight minutes at -O1. The
-# Verilator step needs more than 7 GB, so it must start with at least 10 GB free.
+# Liberty files. The clock gate has no Liberty function that Yosys reads, so
+# it stays an instance and takes its own model (GATE_ICG). Coverage is left
+# out, and gcc runs without optimization because the testbench alone takes it
+# about eight minutes at -O1. The Verilator step needs more than 7 GB, so it
+# must start with at least 10 GB free.
 GATE_CELL_MODELS := $(GATE_DIR)/cells/cells.v
 GATE_FLAT_UNITS  := $(foreach inst,$(SYN_INSTS),$(GATE_DIR)/top/$(inst)/netlist_flat.v)
 GATE_SIM_FLAGS   := $(filter-out $(COV_FLAGS),$(SIM_FLAGS)) \
@@ -68,7 +71,8 @@ $(GATE_CELL_MODELS): dv/gate/cells.tcl dv/gate/liberty.tcl
 	  $(YOSYS) -q -l $(@D)/cells.log -c dv/gate/cells.tcl > /dev/null \
 	  || { tail -20 $(@D)/cells.log; exit 1; }
 
-$(GATE_DIR)/top/%/netlist_flat.v: $(SYN_DIR)/small/%/netlist.v dv/gate/flatten.tcl dv/gate/liberty.tcl $(GATE_MACROS)
+$(GATE_DIR)/top/%/netlist_flat.v: $(SYN_DIR)/small/%/netlist.v dv/gate/flatten.tcl dv/gate/liberty.tcl \
+                                  $(GATE_MACROS) $(GATE_ICG)
 	@mkdir -p $(@D)
 	GATE_NETLIST=$< GATE_TOP='$(call syn_module,$*)$$dbk_top.$*' GATE_FLAT=$@ \
 	  GATE_LIBS=$(GATE_LIBS) TMPDIR=/tmp $(GATE_TIMED) $(@D)/time_flatten.txt \
@@ -76,12 +80,12 @@ $(GATE_DIR)/top/%/netlist_flat.v: $(SYN_DIR)/small/%/netlist.v dv/gate/flatten.t
 	  || { tail -20 $(@D)/flatten.log; exit 1; }
 
 $(GATE_DIR)/top/Vtb_top: $(SYN_DIR)/small/top/netlist.v $(GATE_FLAT_UNITS) $(GATE_CELL_MODELS) \
-                         $(GATE_MACROS) $(GATE_TB_SOURCES)
+                         $(GATE_MACROS) $(GATE_ICG) $(GATE_TB_SOURCES)
 	@mkdir -p $(@D)
 	$(GATE_TIMED) $(@D)/time_build.txt \
 	  $(VERILATOR) $(GATE_SIM_FLAGS) -j $(MODEL_JOBS) --timescale 1ps/1ps $(TOP_DEFINES_small) \
 	  +incdir+rtl/common rtl/common/dbk_pkg.sv rtl/common/dbk_reg_pkg.sv \
-	  $(GATE_CELL_MODELS) $(GATE_MACROS) $(SYN_DIR)/small/top/netlist.v $(GATE_FLAT_UNITS) \
+	  $(GATE_CELL_MODELS) $(GATE_MACROS) $(GATE_ICG) $(SYN_DIR)/small/top/netlist.v $(GATE_FLAT_UNITS) \
 	  -f $(TOP_TB_F) --top-module tb_top -Mdir $(@D)/obj -o ../Vtb_top \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
@@ -102,7 +106,7 @@ gate-top: $(GATE_DIR)/top/Vtb_top
 GATE_CTRL_NETLIST ?= $(PNR_DIR)/dbk_ctrl/results/asap7/dbk_ctrl_$(PNR_BUILD)/base/6_final.v
 GATE_CTRL_FLAT    := $(GATE_DIR)/ctrl/netlist_flat.v
 
-$(GATE_CTRL_FLAT): $(GATE_CTRL_NETLIST) dv/gate/flatten.tcl dv/gate/liberty.tcl
+$(GATE_CTRL_FLAT): $(GATE_CTRL_NETLIST) dv/gate/flatten.tcl dv/gate/liberty.tcl $(GATE_ICG)
 	@mkdir -p $(@D)
 	GATE_NETLIST=$(GATE_CTRL_NETLIST) GATE_TOP=dbk_ctrl GATE_FLAT=$@ GATE_LIBS=$(GATE_LIBS) \
 	  $(YOSYS) -q -l $(@D)/flatten.log -c dv/gate/flatten.tcl > /dev/null \
@@ -110,7 +114,7 @@ $(GATE_CTRL_FLAT): $(GATE_CTRL_NETLIST) dv/gate/flatten.tcl dv/gate/liberty.tcl
 
 $(GATE_DIR)/ctrl/Vtb: $(GATE_CTRL_FLAT) dv/unit/ctrl/tb_ctrl.sv
 	$(VERILATOR) $(SIM_FLAGS) $(TOP_DEFINES_$(PNR_BUILD)) +incdir+rtl/common \
-	  rtl/common/dbk_pkg.sv rtl/common/dbk_reg_pkg.sv $(GATE_CTRL_FLAT) dv/unit/ctrl/tb_ctrl.sv \
+	  rtl/common/dbk_pkg.sv rtl/common/dbk_reg_pkg.sv $(GATE_CTRL_FLAT) $(GATE_ICG) dv/unit/ctrl/tb_ctrl.sv \
 	  --top-module tb_ctrl -Mdir $(@D)/obj -o ../Vtb \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
