@@ -31,7 +31,51 @@ synchronized core reset, except the APB half of ``dbk_ctrl``.
    dbk_out_fmt       Output lane frames and the readout record
    dbk_readout       Latency buffer, derandomizer, AXI4-Stream serializer
    dbk_spy           Input and output spies, playback
+   dbk_top_glue      Accept register, register response merge, jet objects
    ================  ===========================================================
+
+``dbk_top`` holds only instances and wiring. The little logic between units is
+placed in ``dbk_top_glue``: the register that carries each accept to the
+readout, the OR of the register bus responses and the object fields that the
+jet sorter takes from the jet candidates.
+
+``dbk_link_rx`` and ``dbk_jet`` are too large to be laid out whole at the small
+build, so they contain only instances and wiring, and their modules are laid
+out one by one. The modules of ``dbk_link_rx`` are listed in the Link Receive
+and Alignment Unit datasheet, section 1. The table below lists those of
+``dbk_jet`` with their cell counts at the small build before layout, as
+``make synth-unit SYN_CONFIG=small UNIT=dbk_jet`` reports them (109,181 cells in
+all, none in ``dbk_jet`` or ``dbk_jet_seed`` themselves). The counts of
+unchanged modules can differ by a few tens of cells from one synthesis run to
+the next.
+
+.. table:: Modules of dbk_jet
+
+   ==================  ===================================================  ======
+   Module              Function                                             Cells
+   ==================  ===================================================  ======
+   dbk_jet_feed        Tower totals, row taps, seed block and window frame  10,438
+   dbk_jet_seed        Seed stage, instances and wiring only                0
+   dbk_jet_seed_frame  3x3 sums and the frame of three row groups           17,560
+   dbk_jet_seed_vmax   Vertical maximum of one column slice (two slices)    16,020
+   dbk_jet_seed_hmax   Horizontal maximum, own row and threshold tests      14,231
+   dbk_jet_seed_flag   Seed flags                                           4,371
+   dbk_jet_sum         Window sums from vertical and horizontal strips      28,025
+   dbk_jet_batch       Valid, first flag and tile row of each batch stage   140
+   dbk_jet_tile        Seed, sum, saturation and pile-up term of each tile  1,379
+   dbk_jet_cand        Pile-up subtraction and candidate fields             577
+   dbk_param_regs      JET_SEED_THRESHOLD                                   420
+   ==================  ===================================================  ======
+
+The seed stage is split at its pipeline registers, so every module of it drives
+its outputs from registers and the six stages of SEED_STAGES are unchanged. The
+vertical maximum is independent in every column, and all keys of one column
+share the column rank. It is therefore computed in two slices of equal width
+that leave the column rank out, and ``dbk_jet_seed_hmax`` puts it back before
+the horizontal maximum. Both slices have the same parameters, so one layout of
+``dbk_jet_seed_vmax`` serves both. ``dbk_jet_seed_flag`` builds the key of the
+own position from its sum and position. That key equals the column winner's
+whenever the winner is the position itself, and the flag is clear otherwise.
 
 2. Register Bus
 ===============
@@ -45,7 +89,9 @@ the request. ``error`` and ``rdata`` are valid with ``ready``. A unit drives an
 all-zero response at every other time, and the top ORs the responses of all
 units. ``dbk_ctrl`` rejects unmapped addresses, physics writes outside IDLE and
 accesses during core reset itself and sends no request for them. Range checks
-and read-only checks inside a range are made by the owning unit.
+and read-only checks inside a range are made by the owning unit. ``dbk_ctrl``
+also clears the read data of every write and every refused access, so PRDATA is
+0 for them whatever ``rdata`` the unit returns.
 
 .. table:: Address ranges by unit
 
@@ -62,6 +108,10 @@ and read-only checks inside a range are made by the owning unit.
    dbk_esums         0x01140-0x0117F, 0x04000-0x040FF
    dbk_tower_cal     0x02000-0x03FFF
    ================  =========================================================
+
+The first and last address of every range are constants of the register
+package (for example LINK_PHYS_BASE and LINK_PHYS_END), and the register header
+repeats them for software.
 
 Physics registers keep a shadow and an active copy. The shadow is written by
 the bus and read back. The active copy drives the logic and is loaded from the
@@ -153,17 +203,73 @@ compare-select levels.
 
 The measured column was read from the top-level simulation (make top-smoke),
 and the sorter rows follow from the sorter latency of section 7.3. ``dbk_top``
-derives OUT_START_DELAY from the cycles at which the last cluster batch, the
-last jet batch and the sums leave their units and from the two sorter
-latencies. The formatter takes the latest of the three results, which is the
-cluster list in the default build and the sums in the small build. This gives
-27 cycles after ``rows_first`` in the default build and 17 in the small build.
+derives OUT_START_DELAY from constants that each unit package defines in cycles
+after ``rows_first``, and from the two sorter latencies. The constants are given
+in the table below.
+
+.. table:: Unit timing constants
+
+   ============================  ================  ==================================
+   Constant                      Package           Cycle after ``rows_first``
+   ============================  ================  ==================================
+   EG_LAST_BATCH_DELAY           dbk_egamma_pkg    Last cluster batch
+   JET_LAST_BATCH_DELAY          dbk_jet_pkg       Last jet batch
+   ESUMS_DONE_DELAY              dbk_esums_pkg     ``sums_valid_o``
+   ============================  ================  ==================================
+
+The formatter must hold every result three cycles before word 0 (section 5), so
+OUT_START_DELAY is the latest result plus 3. The latest result is the cluster
+list in the default build and the sums in the small build, which gives 27
+cycles after ``rows_first`` in the default build and 17 in the small build.
+
+``dbk_esums`` sums the towers of a core row group in ESUMS_ROW_STAGES register
+stages and the jet batches in ESUMS_HT_STAGES stages, both in
+``dbk_esums_pkg``. The stages are listed in the table below.
+
+.. table:: Energy sum stages
+
+   =====  ===========================================  ===============================
+   Stage  Row sums (ET, Ex, Ey)                        HT
+   =====  ===========================================  ===============================
+   1      Column sums of the group                     Threshold
+   2      Cosine and sine products, ET tree            Carry-save tree and add into
+                                                       the accumulator
+   3      Ex and Ey trees, carry-save accumulation     Output register with the row
+                                                       sums at the queue head
+   4      Carry-propagate add, shift, clamp and the    -
+          result queue write
+   =====  ===========================================  ===============================
+
+The trees of stages 2 and 3 reduce their operands to a sum and a carry word.
+The row accumulators hold both words and add the two words of each group with
+a 4:2 compressor, so no carry-propagate add is in the accumulation loop. The
+result queue holds four crossings, because the HT of a crossing may be summed
+after the rows of the next one. ESUMS_DONE_DELAY is JET_LAST_BATCH_DELAY +
+ESUMS_HT_STAGES. Assertions in ``dbk_esums`` check that ``sums_valid_o``
+follows the last jet batch by ESUMS_HT_STAGES cycles and that the queue write
+follows the last core group by ESUMS_ROW_STAGES - 1 cycles. The build stops at
+elaboration when the row sums would reach the queue later than the HT of
+their crossing.
+
+``dbk_pileup`` sends the terms of a core row group PU_LATENCY cycles after the
+group (``dbk_pileup_pkg``), which is its seven register stages plus one cycle
+for the next group, whose densities the window needs. ``dbk_jet`` selects the
+terms SEED_LAG_GROUPS + SEED_STAGES cycles after the group, and
+``dbk_top_glue`` stops the build at elaboration when the two differ.
+
+A jet batch leaves ``dbk_jet`` JET_STAGES cycles after its row group arrives:
+SEED_STAGES for the seed test, one for the tile select and one for the
+subtraction. The last batch belongs to the flush group, so JET_LAST_BATCH_DELAY
+is the index of that group plus JET_STAGES, which is CORE_GROUPS + 10 cycles
+after ``rows_first``. An assertion in ``dbk_jet`` checks that the last batch
+leaves exactly then.
 
 5. Output Formatter
 ===================
 
 ``dbk_out_fmt`` keeps the tag and failed-lane mask of each crossing from
-``rows_first`` in a four-entry queue. A pulse delay line of START_DELAY - 2
+``rows_first`` in a four-entry queue, an instance of the common flip-flop FIFO
+cell ``dbk_fifo``. A pulse delay line of START_DELAY - 2
 cycles marks the load cycle L, in which the captured jet list, cluster list and
 sums are assembled into the 20-word record register. The record register drives
 ``rec_o`` and is read by the word sequencer, which produces words 0 to 7 of all
@@ -201,9 +307,10 @@ Concurrent assertions check the window of every result.
 
 ``dbk_readout`` contains the latency buffer (512 x 1280, single port), a copy
 engine, the derandomizer (48 x 1280, single port, three rows per slot), a
-16-entry descriptor queue, the serializer and its register block. Slots are
-allocated and freed in accept order, so slot s is also entry s of the
-descriptor queue.
+16-entry descriptor queue (``dbk_fifo``), the serializer and its register
+block. Slots are allocated and freed in accept order, so the descriptor at the
+head of the queue always belongs to the slot after the one freed last, and the
+serializer counts that slot itself.
 
 6.2 Accept and copy
 -------------------
@@ -358,7 +465,7 @@ more logic than one unit would.
 
 ``make synth`` checks the rule on the default build after timing it as one
 design. For every data output of a unit that has a load in another unit or in
-the glue logic of ``dbk_top``, it takes the source delay (the latest arrival at
+``dbk_top_glue``, it takes the source delay (the latest arrival at
 the driving cell, clock to output included) and the sink delay (the part of the
 period used after it, setup included), both at the slow corner. An output meets
 the rule when, for each of its bits, one of the two is at most 278 ps, a tenth
@@ -391,3 +498,157 @@ with the whole build timed as one design.
 
 Delays are in ps. ``xing_tag_o`` of ``dbk_ctrl`` leaves a register, as section 3
 describes.
+
+9. Tower Calibration
+====================
+
+9.1 Structure
+-------------
+
+``dbk_tower_cal`` holds instances and wiring only.
+
+.. table:: Sub-modules of dbk_tower_cal
+
+   =======================  ========  ==================================================
+   Module                   Count     Function
+   =======================  ========  ==================================================
+   dbk_tower_cal_regs       1         Request register, banks, read select, response
+   dbk_tower_cal_bank       per 32    Shadow and active words of 32 towers, write
+                            towers    decode, read select, clock gates
+   dbk_tower_cal_ctrl       1         Control pipeline, words seen, tag and mask outputs
+   dbk_tower_cal_select     per lane  Data capture, one-hot word select, table select,
+                                      two ``dbk_tower_cal_layer`` slices per slot
+   dbk_tower_cal_assemble   per lane  Assembly buffer (words 0 to 7), failed-lane and
+                                      unseen-word masking, stream register
+   =======================  ========  ==================================================
+
+9.2 Calibration table
+---------------------
+
+The table holds a shadow and an active word (29 bits) per tower and layer, in
+banks of 32 towers (NUM_TOWERS / 32 banks, the last one partial). Its
+flip-flops have no load multiplexer: they are clocked through
+``dbk_clock_gate`` (ASAP7 ``ICGx1_ASAP7_75t_R`` under ``DBK_ASAP7_MACROS``, a
+latch open while the clock is low and an AND otherwise).
+
+* Shadow: one gate per word. A write reads the addressed word through the
+  bank's read select, merges the byte lanes of PSTRB into it once per bank, and
+  opens the gate of that word only. A write without strobes opens no gate.
+* Active: one gate per bank, opened by ``cfg_commit``, loading every active
+  word of the bank from its shadow word.
+* All gates are open while the reset is asserted, through the test enable of
+  the cell, so that the reset is applied at clock edges as for registers on
+  ``clk_i``. The asynchronous reset alone clears the table in hardware.
+
+.. table:: Calibration table timing, cycles after the request
+
+   ==========================  =====  ==================================================
+   Event                       Cycle  Note
+   ==========================  =====  ==================================================
+   Request registered          1      Range decode only before the register
+   Shadow word loaded          2      Gated clock edge of the word
+   Response ready              3      PRDATA is the word before the write
+   Active copy loaded          --     Edge of the cycle of ``cfg_commit``; a shadow
+                                      write on the same edge misses that commit
+   ==========================  =====  ==================================================
+
+Gate enables come from registers on the rising edge of ``clk_i`` (the request
+register, ``cfg_commit``). The gated edge is the ``clk_i`` edge itself, so the
+table samples the same values as registers on ``clk_i`` at that edge. OpenSTA
+times the enable of each gate against its clock pin from the Liberty setup and
+hold arcs of the cell.
+=======
+10. Electron/Photon Finder
+==========================
+
+10.1 Pipeline
+-------------
+
+``dbk_egamma`` contains its register block and the sub-blocks below, which
+form one feed-forward pipeline over the row-group stream. Every output of a
+sub-block leaves a register, except the window batch control, which passes a
+few gates after the line buffer registers. The sub-blocks are listed in the
+table below, with the register stages each one adds.
+
+.. table:: Electron/photon sub-blocks
+
+   =================  ======  ===================================================
+   Sub-block          Stages  Function
+   =================  ======  ===================================================
+   dbk_egamma_row     1       Quantities of one array row (one per group row)
+   dbk_egamma_window  0       Line buffer, eight-row window, batch number
+   dbk_egamma_maxima  1       3x3 local maxima, seed threshold, saturation
+   dbk_egamma_sums    1       2x2 EM sums, 3x3 hadronic sums, ring sums
+   dbk_egamma_tile    1       Seed of each 2x2 tile, cluster energy
+   dbk_egamma_cut     3       Fraction products, veto and isolation, candidates
+   =================  ======  ===================================================
+
+``dbk_egamma_maxima`` and ``dbk_egamma_sums`` read the same window and run in
+parallel. Each row instance reduces its row to the per-column quantities that
+the 3x3 and 5x5 neighbourhoods need (EM value, the row maximum of three, the
+three-tower hadronic sum, the five-tower total, the two outer totals and the
+saturation flag), together with the EM sums of adjacent column pairs. The
+maxima and sums then add these over rows.
+
+10.2 Tile candidates
+--------------------
+
+At most one seed lands in a 2x2 tile, so ``dbk_egamma_tile`` builds each field
+of a tile (seed flag, saturation, hadronic and ring sums, row and column inside
+the tile) as a one-hot AND-OR over its four positions. It also selects the four
+2x2 sums that contain the seed and takes their maximum as the cluster energy.
+The two fraction products (EG_HAD_FRACTION and EG_ISO_FRACTION times the
+cluster energy) and the two comparisons against 128 times the hadronic and ring
+sums are therefore formed once per tile, which gives 2 x EG_BATCH multipliers
+(64 in the default build). A tile without a seed carries zeros and leaves as
+the all-zero object.
+
+10.3 Timing
+-----------
+
+Group g of the stream is on the input in cycle R + g, where R is the cycle of
+``rows_first``. The window of core group b is complete when group
+EG_FIRST_GROUP + b has been registered, and its batch leaves the stages of
+section 10.1 after that. ``dbk_egamma_pkg`` adds the stage counts of the
+sub-blocks (EG_WINDOW_STAGES, EG_SEED_STAGES, EG_TILE_STAGES and
+EG_CUT_STAGES) to the group of the last batch to give EG_LAST_BATCH_DELAY,
+which ``dbk_top`` uses to place the output formatter. The figures are given in
+the table below.
+
+.. table:: Electron/photon batch timing
+
+   =====================  ==========================  =============  ===========
+   Event                  Cycle                       Default build  Small build
+   =====================  ==========================  =============  ===========
+   Batch of core group b  R + EG_FIRST_GROUP + b + 6  R + 8 + b      R + 8
+   Last batch             R + EG_LAST_BATCH_DELAY     R + 11         R + 8
+   =====================  ==========================  =============  ===========
+
+An assertion in ``dbk_egamma`` checks that the last batch is valid exactly
+EG_LAST_BATCH_DELAY cycles after every ``rows_first``, and the sub-blocks take
+their batch control through delay lines of their own stage counts.
+
+10.4 Size
+---------
+
+The small build of ``dbk_egamma`` was synthesized with its hierarchy kept
+(make synth-unit SYN_CONFIG=small UNIT=dbk_egamma). The cell counts of the
+sub-blocks are given in the table below.
+
+.. table:: Electron/photon cells, small build
+
+   ==============================  ======
+   Block                           Cells
+   ==============================  ======
+   dbk_egamma_row (each of four)   6,952
+   dbk_egamma_window, local        20,472
+   dbk_egamma_maxima               3,436
+   dbk_egamma_sums                 15,361
+   dbk_egamma_tile                 5,446
+   dbk_egamma_cut                  9,532
+   dbk_param_regs                  514
+   dbk_egamma, whole               82,569
+   ==============================  ======
+
+The worst setup slack of the unit timed alone at the slow corner is 1105 ps,
+on the row quantities of ``dbk_egamma_row``.

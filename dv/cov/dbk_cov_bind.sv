@@ -6,22 +6,22 @@ bind dbk_top dbk_cov_data u_cov_data (
     .clk_i           (clk_i),
     .rst_ni          (core_rst_n),
     .run_state_i     (run_state),
-    .decide_i        (u_link_rx.decide_q),
+    .decide_i        (u_link_rx.decide),
     .lane_status_i   (u_link_rx.lane_status),
     .lane_state_i    (u_link_rx.lane_state),
-    .eg_fire_i       (u_egamma.fire),
-    .eg_group_i      (u_egamma.current_group_q),
+    .eg_fire_i       (u_egamma.window_ctl.valid),
+    .eg_group_i      (u_egamma.window_ctl.batch + dbk_egamma_pkg::EG_FIRST_GROUP),
     .eg_window_i     (u_egamma.window),
     .eg_threshold_i  (u_egamma.active_cfg.seed_threshold),
-    .eg_seed_valid_i (u_egamma.win_valid_q),
-    .eg_seed_i       (u_egamma.win_seed_q),
+    .eg_seed_valid_i (u_egamma.seed_ctl.valid),
+    .eg_seed_i       (u_egamma.seeds),
     .eg_valid_i      (eg_valid),
     .eg_batch_i      (eg_batch),
     .jet_frame_i     (u_jet.u_seed.frame_q),
-    .jet_pick_valid_i(u_jet.ctl_q[dbk_jet_pkg::SEED_STAGES-1].valid),
+    .jet_pick_valid_i(u_jet.batch_ctl[dbk_jet_pkg::SEED_STAGES-1].valid),
     .jet_seed_i      (u_jet.seeds),
-    .jet_cand_valid_i(u_jet.ctl_q[dbk_jet_pkg::SEED_STAGES].valid),
-    .jet_pick_i      (u_jet.pick_q),
+    .jet_cand_valid_i(u_jet.batch_ctl[dbk_jet_pkg::SEED_STAGES].valid),
+    .jet_pick_i      (u_jet.picks),
     .rows_done_i     (u_esums.rows_done_q),
     .tower_sat_i     (u_esums.tower_sat_q),
     .et_clamp_i      (u_esums.et_clamp),
@@ -71,4 +71,15 @@ bind dbk_top dbk_cov_ctrl u_cov_ctrl (
     .out_fail_i     (u_spy.out_last && u_spy.out_cfg_q.on_fail && u_spy.out_fail_q),
     .out_bcn_i      (u_spy.out_last && u_spy.out_cfg_q.on_bcn
                      && (u_spy.out_bcn_q == u_spy.out_cfg_q.bcn))
+);
+
+bind dbk_top dbk_cov_halo u_cov_halo (
+    .clk_i          (clk_i),
+    .rst_ni         (core_rst_n),
+    .rows_valid_i   (u_egamma.rows_valid_i),
+    .rows_group_i   (u_egamma.rows_group_i),
+    .rows_flush_i   (u_egamma.rows_flush_i),
+    .rows_i         (u_egamma.rows_i),
+    .eg_threshold_i (u_egamma.active_cfg.seed_threshold),
+    .jet_threshold_i(u_jet.threshold_active)
 );

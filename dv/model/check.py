@@ -14,7 +14,7 @@ from config import LATENCY_LIMIT, Build
 from counters import CounterCheck
 from frames import output_field, output_frame, record_words
 from independent import ACCURACY_RUN_CROSSINGS, SCIPY_ERROR, IndependentCheck
-from links import STATUS_GOOD, STATUS_NAMES, align_epoch, align_variants, split_lanes
+from links import STATUS_CRC, STATUS_GOOD, STATUS_NAMES, align_epoch, align_variants, split_lanes
 from logs import LogError, read_run
 from readout import ReadoutCheck
 from spy import (IN_ENTRIES, MASK32, RULE_PLAYBACK_STOP, SpyCheck, played_words,
@@ -126,7 +126,7 @@ class Checker:
         in_armings = [a for a in spy.armings if a.epoch == epoch.number and a.spy == "in"]
         if sessions:
             before = [a for a in in_armings
-                      if a.stopped is not None and a.stopped < sessions[0].on_low]
+                      if not a.armed or a.stopped is not None and a.stopped < sessions[0].on_low]
             for arming in before:
                 self.check_in_spy(arming, crossings, aligned)
             in_armings = [a for a in in_armings if a not in before]
@@ -280,7 +280,7 @@ class Checker:
             if lane >= self.build.num_lanes:
                 return None
             status, words, decided = aligned[lane][index]
-            if not decided or status != STATUS_GOOD:
+            if not decided or status not in (STATUS_GOOD, STATUS_CRC):
                 return None
             return words[entry_word] >> (32 * half) & MASK32
 
@@ -471,6 +471,7 @@ class Checker:
 
         readout = ReadoutCheck(self.records)
         readout.run(timeline.epochs, self.logs.ro_words)
+        readout.check_status(timeline.epochs, self.logs.apb)
 
         self.counters.timing_errors(timeline.error_events)
         for epoch in timeline.epochs:
@@ -514,6 +515,8 @@ class Checker:
                   f"{readout.dropped} dropped, {readout.optional_taken} of "
                   f"{readout.optional} with undecided run state taken, "
                   f"{readout.events_compared} events, {readout.records_compared} records compared")
+            print(f"derandom   peak {readout.peak} slots held, {readout.status_checked} "
+                  f"RO_STATUS reads checked")
             for reason, count in sorted(readout.records_skipped.items()):
                 print(f"  record not compared {count:6d}  {reason}")
             if readout.lost_at_reset or readout.cut_at_reset:

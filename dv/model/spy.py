@@ -93,6 +93,9 @@ class SpyTracker:
         self.last_in = None
         self.session = None
 
+        # accepts_taken(low, high) tells whether an accept was taken in cycles low..high
+        self.accepts_taken = lambda low, high: True
+
     def new_epoch(self):
         self.current = {"in": None, "out": None}
         self.state = {"in": "no", "out": "no"}
@@ -163,6 +166,23 @@ class SpyTracker:
             self.session.off_high = transfer.cycle
             self.session = None
 
+    def may_have_triggered(self, spy, cycle):
+        """False when no trigger of the current arming can have come by cycle.
+
+        Arming clears the triggered bit, and only an accept in RUNNING triggers,
+        whether or not the derandomizer had a slot for it.
+        """
+        arming = self.current[spy]
+        if arming is None or not arming.armed:
+            return True
+        if arming.commands and arming.commands[0][0] <= cycle:
+            return True
+        if arming.sources & (SOURCE_LANE | SOURCE_BCN):
+            return True
+        if arming.sources & SOURCE_ACCEPT:
+            return self.accepts_taken(arming.low, cycle)
+        return False
+
     def status(self, transfer, playback):
         """Check a SPY_STATUS read. Returns the text of a mismatch or None."""
         data = transfer.data
@@ -171,6 +191,11 @@ class SpyTracker:
         for spy in ("in", "out"):
             armed = data >> ARMED_BIT[spy] & 1
             state = self.armed(spy, transfer.cycle)
+            if state != "no" and not self.may_have_triggered(spy, transfer.cycle):
+                if not armed or data >> TRIGGERED_BIT[spy] & 1:
+                    return (f"{spy} spy armed and not triggered (no command and no "
+                            f"accept in RUNNING since the arming)")
+                continue
             if state == "yes" and not armed:
                 return f"{spy} spy armed (stopped before its trigger and post-trigger crossings)"
             if state == "no" and armed:
@@ -224,11 +249,16 @@ class SpyCheck:
             sets.append(set(range(self.recorded_at(starts, low),
                                   self.recorded_at(starts, high) + 2)))
         if arming.sources & SOURCE_ACCEPT:
+            # Only an accept in RUNNING triggers, and one of undecided run state may or may not
+            found = set()
             for crossing in crossings:
-                if crossing.cycle > arming.low and crossing.l1a:
+                if crossing.cycle > arming.low and (crossing.accept or crossing.optional):
                     at = self.recorded_at(starts, crossing.cycle)
-                    sets.append({at, at + 1})
-                    break
+                    found |= {at, at + 1}
+                    if crossing.accept and not crossing.optional:
+                        break
+            if found:
+                sets.append(found)
         if arming.sources & SOURCE_LANE:
             found = set()
             for index in range(first, len(crossings)):

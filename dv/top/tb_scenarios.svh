@@ -474,6 +474,8 @@ task automatic test_readout();
   stop_run();
 endtask
 
+`include "tb_scen_soak.svh"
+
 task automatic test_derand_full();
   int accepts;
   reg_write(READOUT_WINDOW_ADDR, 32'h8);
@@ -644,3 +646,4 @@ endtask
 
 `include "tb_scen_ctrl.svh"
 `include "tb_scen_corner.svh"
+`include "tb_scen_spy.svh"

@@ -100,6 +100,7 @@ module tb_top;
   bit           started;
   int           reset_edges;
   longint       events_at_clear;
+  bit           handled;
 
   // --------------------------------------------------------------------------
   // Core-domain step
@@ -310,10 +311,13 @@ module tb_top;
       "lanes", "bcn_offset", "timing", "derand_full": max_cycles = 20000;
       "resets": max_cycles = 30000;
       "readout": max_cycles = 60000;
+      "soak": max_cycles = 1000000;
+      "soak_dense": max_cycles = 60000;
       "accuracy": max_cycles = 120000;
       "corners": max_cycles = 30000;
       default: begin
-        if (!scenario.ctrl_test_cycles(test_name, max_cycles)) begin
+        if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
+            !scenario.spy_test_cycles(test_name, max_cycles)) begin
           fail($sformatf("unknown test %s", test_name));
           max_cycles = 0;
         end
@@ -330,12 +334,17 @@ module tb_top;
       "lanes":          scenario.test_lanes();
       "bcn_offset":     scenario.test_bcn_offset();
       "readout":        scenario.test_readout();
+      "soak":           scenario.test_soak(0, 100000);
+      "soak_dense":     scenario.test_soak(1, 4096);
       "derand_full":    scenario.test_derand_full();
       "timing":         scenario.test_timing();
       "resets":         scenario.test_resets();
       "accuracy":       scenario.test_accuracy();
       "corners":        scenario.test_corners();
-      default:          scenario.run_ctrl_test(test_name);
+      default: begin
+        scenario.run_spy_test(test_name, handled);
+        if (!handled) scenario.run_ctrl_test(test_name);
+      end
     endcase
     finish_test();
   end
