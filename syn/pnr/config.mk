@@ -95,6 +95,7 @@ DBK_UTIL_dbk_lane_rx = 40
 # get a lower utilization, so the die perimeter holds every pin.
 DBK_UTIL_dbk_tower_stream    = 20
 DBK_UTIL_dbk_tower_cal_layer = 20
+DBK_UTIL_dbk_tower_cal_bank  = 30
 
 # A lane receiver writes its frame buffer straight from an input register, and
 # the one-corner register-file model asks a hold time that the fast corner only
