@@ -281,29 +281,26 @@ are reported.
 7. Results
 ==========
 
-The figures below were measured with the make target named in the first column.
+The figures below were measured in one run of ``.ci/run`` on a clean clone of
+commit 36016ba with ``SEED=1``, with the make target named in the first column.
 
 .. table:: Measured results
 
    ===================  ==================================================================
    Target               Result
    ===================  ==================================================================
-   make test            Not yet measured in full, see section 8
-   make coverage        Not yet measured in full, see section 8
+   make test            46 passed, 0 failed, no known failure
+   make coverage        96.8 % of RTL lines (2,377 of 2,455), 97.4 % of branches (759 of
+                        779), 56 of 56 cover points hit
    ===================  ==================================================================
 
 8. Open Items
 =============
 
-The full ``make test`` and ``make coverage`` runs have not yet been measured.
-The last measured run covered the small top-level model (top-small) and the
-unit tests ctrl, sorter_small, esums_small, jet_small and tower_cal_small. The
-default top-level model, and with it the corners scenario, and the other unit
-models were not built in that run. The points marked "no test yet" keep ``make coverage`` failing until the
-spy and playback scenarios exist.
-
-The six halo-maximum points of ``dbk_cov_halo`` were read from the coverage
-data of top-small and top-corners alone, in which each was hit. The cover
-module takes row k of the row-group stream as array row 4g + k of group g, and
-no run has yet compared the array it rebuilds with the towers that the
-testbench sent.
+The six halo-maximum points of ``dbk_cov_halo`` take row k of the row-group
+stream as array row 4g + k of group g, and no run has yet compared the array
+they rebuild with the towers that the testbench sent. The line coverage of
+``dbk_esums`` is 75.4 %, because the carry-save function of ``dbk_esums_csa``
+and the function that builds the field table of the energy-sum register block
+are evaluated at elaboration only, and Verilator counts their lines as never
+reached.

@@ -66,6 +66,14 @@ read_sdc syn/constraints.sdc
 # buffered in layout, so only data pins are checked here.
 set sta_recovery_removal_checks_enabled 0
 
+# The test enable (SE) of the clock gates follows the core reset, which reaches
+# about 128,000 loads through one net that is buffered only in layout. Like the
+# reset pins above, that path is timed in layout only.
+set gate_test_enables [get_pins -quiet -hierarchical */SE]
+if {[llength $gate_test_enables] > 0} {
+  set_false_path -to $gate_test_enables
+}
+
 set clock_ports {clk_i pclk_i}
 
 # ----------------------------------------------------------------------------
