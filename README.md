@@ -50,7 +50,7 @@ layout use OpenSTA and the OpenROAD flow with the ASAP7 platform.
 | `make formal` | SymbiYosys proofs of the readout order, the register bridge, the crossing flywheel, the lane frame slots and the sorter (`doc/formal.rst`) |
 | `make mutants` | Plants each mutant of `dv/mutants/mutants.tsv` in a copy and runs its test or equivalence proof |
 | `make sweep` | Lint, elab and a top-level test of each swept build one after another (`dv/sweep/README.rst`) |
-| `make top-soak` | Readout soak of 100,000 crossings at the readout target's accept rules (outside CI, about 11 minutes of simulation and a model check of 5.4 GB) |
+| `make top-soak` | Readout soak of 100,000 crossings at the readout target's accept rules (outside CI, about 20 minutes and 5.4 GB) |
 | `make synth`, `make synth-small` | Bottom-up synthesis of the default (small) build and timing of the whole at both corners (outside CI). Fails below 556 ps of setup slack at the slow corner (a fifth of the period, for wires) or below 0 at the fast corner, and reports hold only, because hold is closed after clock tree synthesis and signed off by `make pnr` |
 | `make synth-unit UNIT=<u> SYN_CONFIG=<b>` | One unit of `dbk_top` synthesized and timed alone (outside CI) |
 | `make pnr` | Layout of the small build unit by unit (outside CI, `syn/pnr/README.rst`) |
@@ -72,7 +72,7 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Readout: no lost accept and no busy at 1 in 40 accepts, at most 8 in 128, 3-crossing windows, sink ready half the cycles | 111 accepts in 4,200 crossings, 0 dropped, `busy_o` never asserted | `make top-readout` |
 | Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | Worst case 92% of the allowance (Ey = -12 against -11.008 at ET = 78) | `make top-accuracy` |
 | All other outputs bit-exact to the reference model | Every compared frame, event and record equal | every `top-*` |
-| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events, `busy_o` never asserted, RO_LOST 0, peak occupancy 5 slots by the testbench's count and 4 in 18,469 RO_STATUS reads, sink ready in 50.1% of cycles, latency 32 cycles on every crossing; 11 minutes of simulation. The model check of this run was stopped for memory; an earlier run of the same test on the readout before its queue became the common FIFO cell (2,488 accepts) passed the model check with every event in accept order | `make top-soak` |
+| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame; 11 minutes of simulation and 8 minutes and 5.4 GB of model check | `make top-soak` |
 | Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test | `make lint`, `make elab`, `make test` (`sweep-top-*`) |
