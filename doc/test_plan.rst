@@ -236,15 +236,16 @@ the third column on its own.
                                        crossing number, in the trigger entry only       ``cp_lane_crc``
    ``top-spy_arming``         small    No trigger from accepts in IDLE, STARTING and    ``cp_spy_in_accept``,
                                        STOPPING, triggered bits cleared by arming       ``cp_spy_out_accept``
-   ``top-prdata``             small    PRDATA 0 on writes to every address region and   None recorded, because the test fails
-                                       on refused reads, in IDLE and RUNNING            and a failed run writes no coverage
-                                                                                        data
+   ``top-prdata``             small    PRDATA 0 on writes to every address region and   ``cp_pslverr_unmapped``,
+                                       on refused reads, in IDLE and RUNNING            ``cp_pslverr_read_only``,
+                                                                                        ``cp_pslverr_physics_run``,
+                                                                                        ``cp_pslverr_range`` and others
    =========================  =======  ===============================================  =======================================
 
 The cover points in the last column were read from the coverage data of each
-test run with ``SEED=1``. ``top-prdata`` fails on the design, because a write to
-a calibration word returns PRDATA other than 0, and it is listed as a known
-issue.
+test run with ``SEED=1``. ``top-prdata`` found that a write to a calibration word
+returned the stored word as PRDATA. The register bridge now clears PRDATA on
+every write, and the test passes.
 
 6. Readout Soak
 ===============
