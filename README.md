@@ -76,7 +76,9 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test | `make lint`, `make elab`, `make test` (`sweep-top-*`) |
-| Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.4% of branches; all 50 cover points of the test plan hit (before the six halo-maximum points were added, which `top-small` and `top-corners` hit) | `make coverage` |
+| Coverage, at least 90% of RTL lines and branches | 96.8% of lines and 97.4% of branches; all 56 cover points of the test plan hit | `make coverage` |
+| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | 30 rows: 21 killed by tests or a property check, 7 proved equivalent, 2 waived as equivalent | `make mutants` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 36016ba on a clean clone with an empty HOME passed in 61.3 minutes with 6 jobs on the eight-core machine, while layouts, a synthesis and the soak ran beside it (models 37 minutes, tests 10 minutes, mutants 11 minutes). On two cores reserved with `taskset`, with the rest of the machine loaded, the smaller suite of commit b0f74d5 (37 tests) passed in 89.6 minutes. Neither target is shown by these runs | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 `syn/README.rst`. `make synth` passes when setup slack is at least 556 ps at the
@@ -121,6 +123,7 @@ reference model with every frame, readout event and APB transfer equal
 - Both gate-level checks ran at zero delay without SDF, on the small-build netlist of an earlier RTL without clock gates. `make gate-top` needs 7.4 GB for its Verilator build. `make gate-ctrl` was not run again. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (40 and 32 steps), and that every access ends is checked only in simulation. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table; the clock-gate model has a proof of its own (`doc/formal.rst`).
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module.
+- CI time was not measured on an idle machine. The current suite took 61.3 minutes with 6 jobs on the loaded eight-core machine, against a target of 30, and it was not timed on two cores. The last two-core run, of a suite with 9 fewer top-level tests and without the 11-minute proof of mutant row 5, took 89.6 minutes, so the current suite is likely above the 90-minute target on two cores. The models and mutant copies now compile through ccache, which saved about 30% of a mutant's model build in one measurement.
 - Toggle coverage is not collected.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. The input spy words of a lane with a marker error are not compared, because the specification gives the recorded words for a CRC error only. Playback across a core reset, a capture over rows written by APB, a CRC-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. PRDATA on writes is checked by the testbench in `top-prdata` and `top-playback_reset`, and by the reference model on refused reads only.
 - In the corner test, the late lane's alignment-error count is checked against a range of about five crossings, because the specification gives no delay from a crossing's read to the counter register. Its relock crossing assumes that the receiver finds no false marker in the three word windows after the lock drop, which has a small data-dependent chance. Its crossing-number and unlock counts, and the crossing-number count of lane 13, are checked as at least one.
