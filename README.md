@@ -89,7 +89,7 @@ tree synthesis and signed off in `make pnr`.
 | Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Make target |
 |---|---|---|---|---|---|
 | Default, synthesized bottom up and timed as one design | 2,400,608 | 62 | +992.4 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | `make synth` |
-| Small, of an earlier RTL (before the gated table, the sub-block split and the carry-save sums) | 633,283 | 27 | +768.2 ps (Ey accumulator in `dbk_esums`) | -1.9 ps (the same macro path) | `make synth-small` |
+| Small, synthesized bottom up and timed as one design | 584,284 | 27 | +1099.8 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | `make synth-small` |
 
 Layout (`make pnr`) goes block by block at the small build (4 x 8 core, 7 x 7
 jets, 8 objects). Units below about 40,000 cells are laid out whole, and the
@@ -118,7 +118,7 @@ reference model with every frame, readout event and APB transfer equal
 ## Known issues
 
 - `make pnr` fails, so the block is not released. `dbk_ctrl`, both sorters, `dbk_tower_cal_layer` and `dbk_lane_rx` have complete layouts of modules that are unchanged up to the current RTL. `dbk_spy` did not route in three attempts: the third, with its RAMs on the die edges, cleared the global routing overflow, but the detailed router was stopped by the kernel at 9.4 GB at half its first pass. The routers of `dbk_pileup`, `dbk_tower_stream` and `dbk_jet_sum` were stopped by the kernel at 4.5 to 6.8 GB when the shared machine ran out of memory, after clean global routing with positive slack. `dbk_readout`, `dbk_esums`, `dbk_out_fmt` (changed since its clean layout) and the new sub-blocks have no complete layout. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
-- `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps. `make synth-small` was not run on the current RTL, so its figures in `syn/README.rst` are of the RTL before the sub-block split, the gated calibration table and the carry-save energy sums.
+- `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,400,608 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - Both gate-level checks ran at zero delay without SDF, on the small-build netlist of an earlier RTL without clock gates. `make gate-top` needs 7.4 GB for its Verilator build. `make gate-ctrl` was not run again. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (40 and 32 steps), and that every access ends is checked only in simulation. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table; the clock-gate model has a proof of its own (`doc/formal.rst`).
