@@ -115,6 +115,12 @@ started from X in Icarus, left reset with every control output known
 reference model with every frame, readout event and APB transfer equal
 (`make gate-top`, seeds 1 and 2, zero delay). Neither was run again.
 
+## Release
+
+Release 1.0 is not named, because `make pnr` fails: several blocks of the small
+build have no complete layout (first known issue). The known issues list no
+data corruption, hang or missing feature.
+
 ## Known issues
 
 - `make pnr` fails, so the block is not released. `dbk_ctrl`, both sorters, `dbk_tower_cal_layer` and `dbk_lane_rx` have complete layouts of modules that are unchanged up to the current RTL. `dbk_spy` did not route in three attempts: the third, with its RAMs on the die edges, cleared the global routing overflow, but the detailed router was stopped by the kernel at 9.4 GB at half its first pass. The routers of `dbk_pileup`, `dbk_tower_stream` and `dbk_jet_sum` were stopped by the kernel at 4.5 to 6.8 GB when the shared machine ran out of memory, after clean global routing with positive slack. `dbk_readout`, `dbk_esums`, `dbk_out_fmt` (changed since its clean layout) and the new sub-blocks have no complete layout. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
