@@ -642,7 +642,7 @@ sub-blocks are given in the table below.
    Block                           Cells
    ==============================  ======
    dbk_egamma_row (each of four)   6,952
-   dbk_egamma_window, local        20,472
+   dbk_egamma_window               20,472
    dbk_egamma_maxima               3,436
    dbk_egamma_sums                 15,361
    dbk_egamma_tile                 5,446

@@ -79,8 +79,19 @@ module dbk_egamma
   // ==========================================================================
   // Line buffer
   // ==========================================================================
-  eg_ctl_t                   window_ctl;
-  eg_row_t [EG_WIN_ROWS-1:0] window;
+  eg_row_t [ROWS_PER_GROUP-1:0] current_rows;
+  eg_ctl_t                      window_ctl;
+  eg_row_t [   EG_WIN_ROWS-1:0] window;
+
+  for (genvar r = 0; r < ROWS_PER_GROUP; r++) begin : g_row
+    dbk_egamma_row u_row (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .load_i(rows_valid_i),
+        .row_i (rows_i[r]),
+        .row_o (current_rows[r])
+    );
+  end
 
   dbk_egamma_window u_window (
       .clk_i       (clk_i),
@@ -88,7 +99,7 @@ module dbk_egamma
       .rows_valid_i(rows_valid_i),
       .rows_group_i(rows_group_i),
       .rows_flush_i(rows_flush_i),
-      .rows_i      (rows_i),
+      .current_i   (current_rows),
       .ctl_o       (window_ctl),
       .window_o    (window)
   );

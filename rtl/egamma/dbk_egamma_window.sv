@@ -1,5 +1,5 @@
 // ============================================================================
-// dbk_egamma_window.sv : e/gamma row quantities and line buffer
+// dbk_egamma_window.sv : e/gamma line buffer and window
 // ============================================================================
 
 module dbk_egamma_window
@@ -10,10 +10,10 @@ module dbk_egamma_window
     input logic rst_ni,
 
     // Row-group stream
-    input logic                     rows_valid_i,
-    input logic       [GROUP_W-1:0] rows_group_i,
-    input logic                     rows_flush_i,
-    input row_group_t               rows_i,
+    input logic                         rows_valid_i,
+    input logic    [       GROUP_W-1:0] rows_group_i,
+    input logic                         rows_flush_i,
+    input eg_row_t [ROWS_PER_GROUP-1:0] current_i,
 
     // Window of one core group
     output eg_ctl_t                   ctl_o,
@@ -25,7 +25,6 @@ module dbk_egamma_window
   // ==========================================================================
   // Line buffer
   // ==========================================================================
-  eg_row_t [ROWS_PER_GROUP-1:0] current_q;
   eg_row_t [ROWS_PER_GROUP-1:0] previous_q;
   eg_row_t [      EG_REACH-1:0] oldest_q;
   logic                         current_valid_q;
@@ -44,21 +43,11 @@ module dbk_egamma_window
     end
   end
 
-  for (genvar r = 0; r < ROWS_PER_GROUP; r++) begin : g_row
-    dbk_egamma_row u_row (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .load_i(rows_valid_i),
-        .row_i (rows_i[r]),
-        .row_o (current_q[r])
-    );
-  end
-
   // The halo is wider than the 5x5 reach, so rows of the previous crossing
   // and the flush group never enter a core window and need no clearing.
   always_ff @(posedge clk_i) begin
     if (current_valid_q) begin
-      previous_q <= current_q;
+      previous_q <= current_i;
       oldest_q   <= previous_q[ROWS_PER_GROUP-1-:EG_REACH];
     end
   end
@@ -66,7 +55,7 @@ module dbk_egamma_window
   // ==========================================================================
   // Window and batch
   // ==========================================================================
-  assign window_o = {current_q[EG_REACH-1:0], previous_q, oldest_q};
+  assign window_o = {current_i[EG_REACH-1:0], previous_q, oldest_q};
 
   assign ctl_o.valid = current_valid_q && !current_flush_q &&
       (int'(current_group_q) >= EG_FIRST_GROUP) && (int'(current_group_q) <= EG_LAST_GROUP);
