@@ -513,7 +513,8 @@ describes.
    =======================  ========  ==================================================
    Module                   Count     Function
    =======================  ========  ==================================================
-   dbk_tower_cal_regs       1         Request register, banks, read select, response
+   dbk_tower_cal_regs       1         Instances and wiring of the port and the banks
+   dbk_tower_cal_port       1         Request register, read select, response
    dbk_tower_cal_bank       per 32    Shadow and active words of 32 towers, write
                             towers    decode, read select, clock gates
    dbk_tower_cal_ctrl       1         Control pipeline, words seen, tag and mask outputs
@@ -558,7 +559,7 @@ register, ``cfg_commit``). The gated edge is the ``clk_i`` edge itself, so the
 table samples the same values as registers on ``clk_i`` at that edge. OpenSTA
 times the enable of each gate against its clock pin from the Liberty setup and
 hold arcs of the cell.
-=======
+
 10. Electron/Photon Finder
 ==========================
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// dbk_tower_cal_regs.sv : calibration table, request, banks and response
+// dbk_tower_cal_regs.sv : calibration table, port and banks
 // ============================================================================
 
 module dbk_tower_cal_regs
@@ -19,9 +19,7 @@ module dbk_tower_cal_regs
 
   // verilog_format: off
   localparam int BANK_SIZE  = 32;
-  localparam int BANK_W     = $clog2(BANK_SIZE);
   localparam int NUM_BANKS  = (NUM_TOWERS + BANK_SIZE - 1) / BANK_SIZE;
-  localparam int BANK_IDX_W = CAL_TOWER_W - BANK_W;
   // verilog_format: on
 
   if (CAL_PEDESTAL_LSB != 0 || CAL_GAIN_LSB != CAL_PEDESTAL_W ||
@@ -31,61 +29,33 @@ module dbk_tower_cal_regs
   end
 
   // --------------------------------------------------------------------------
-  // Request capture
+  // Request and response
   // --------------------------------------------------------------------------
-  // The bus fans out across the chip, so only the range hit is decoded before
-  // the request is registered.
-  logic       hit;
-  logic       req_valid_q;
-  logic       req_write_q;
-  logic       req_error_q;
-  cal_tower_t req_tower_q;
-  logic       req_layer_q;
-  cal_word_t  req_wdata_q;
-  cal_word_t  req_bitmask_q;
-  cal_tower_t tower;
-  cal_word_t  bitmask;
+  cal_word_t  [NUM_BANKS-1:0] bank_word;
+  logic                       write_en;
+  cal_tower_t                 req_tower;
+  logic                       req_layer;
+  cal_word_t                  req_wdata;
+  cal_word_t                  req_bitmask;
 
-  assign hit   = reg_req_i.valid && reg_req_i.addr >= CAL_BASE && reg_req_i.addr <= CAL_END;
-  assign tower = reg_req_i.addr[CAL_TOWER_LSB+:CAL_TOWER_W];
-
-  always_comb begin
-    for (int b = 0; b < CAL_WORD_W; b++) begin
-      bitmask[b] = reg_req_i.strb[b/BYTE_W];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else begin
-      req_valid_q <= hit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hit) begin
-      req_write_q   <= reg_req_i.write;
-      req_error_q   <= (32'(tower) >= NUM_TOWERS);
-      req_tower_q   <= tower;
-      req_layer_q   <= reg_req_i.addr[CAL_LAYER_BIT];
-      req_wdata_q   <= reg_req_i.wdata[CAL_WORD_W-1:0];
-      req_bitmask_q <= bitmask;
-    end
-  end
+  dbk_tower_cal_port #(
+      .BANK_SIZE(BANK_SIZE)
+  ) u_port (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_req_i  (reg_req_i),
+      .reg_rsp_o  (reg_rsp_o),
+      .write_o    (write_en),
+      .tower_o    (req_tower),
+      .layer_o    (req_layer),
+      .wdata_o    (req_wdata),
+      .bitmask_o  (req_bitmask),
+      .bank_word_i(bank_word)
+  );
 
   // --------------------------------------------------------------------------
   // Banks: write decode, read select, shadow and active words
   // --------------------------------------------------------------------------
-  cal_word_t [ NUM_BANKS-1:0] bank_word;
-  cal_word_t [ NUM_BANKS-1:0] bank_q;
-  logic      [BANK_IDX_W-1:0] bank_idx_q;
-  logic                       rd_valid_q;
-  logic                       rd_error_q;
-  logic                       write_en;
-
-  assign write_en = req_valid_q && req_write_q && !req_error_q;
-
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     // verilog_format: off
     localparam int FIRST  = b * BANK_SIZE;
@@ -100,10 +70,10 @@ module dbk_tower_cal_regs
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .write_i  (write_en),
-        .tower_i  (req_tower_q),
-        .layer_i  (req_layer_q),
-        .wdata_i  (req_wdata_q),
-        .bitmask_i(req_bitmask_q),
+        .tower_i  (req_tower),
+        .layer_i  (req_layer),
+        .wdata_i  (req_wdata),
+        .bitmask_i(req_bitmask),
         .commit_i (cfg_commit_i),
         .rdata_o  (bank_word[b]),
         .active_o (active_o[FIRST+:TOWERS])
@@ -111,59 +81,9 @@ module dbk_tower_cal_regs
   end
 
   // --------------------------------------------------------------------------
-  // Read: bank select, then final select
-  // --------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-    end else begin
-      rd_valid_q <= req_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_valid_q) begin
-      bank_q     <= bank_word;
-      bank_idx_q <= req_tower_q[CAL_TOWER_W-1:BANK_W];
-      rd_error_q <= req_error_q;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Response
-  // --------------------------------------------------------------------------
-  reg_rsp_t  rsp_q;
-  cal_word_t read_word;
-
-  always_comb begin
-    read_word = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank_idx_q == BANK_IDX_W'(b)) begin
-        read_word = bank_q[b];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else if (rd_valid_q) begin
-      rsp_q.ready <= 1'b1;
-      rsp_q.error <= rd_error_q;
-      rsp_q.rdata <= rd_error_q ? '0 : REG_DATA_W'(read_word);
-    end else begin
-      rsp_q <= '0;
-    end
-  end
-
-  assign reg_rsp_o = rsp_q;
-
-  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  `DBK_ASSERT(one_request_in_flight_a, hit |-> !req_valid_q && !rd_valid_q && !rsp_q.ready, clk_i,
-              rst_ni)
-  `DBK_ASSERT(request_stable_a, req_valid_q |-> $stable(reg_req_i.addr), clk_i, rst_ni)
-  `DBK_ASSERT_KNOWN(response_known_a, reg_rsp_o, clk_i, rst_ni)
+  `DBK_ASSERT_KNOWN(write_known_a, write_en, clk_i, rst_ni)
+  `DBK_ASSERT(write_in_table_a, write_en |-> 32'(req_tower) < NUM_TOWERS, clk_i, rst_ni)
 
 endmodule

@@ -13,7 +13,7 @@ PNR_UNITS  := dbk_readout dbk_spy dbk_tower_stream dbk_ctrl dbk_out_fmt \
               dbk_pileup dbk_esums dbk_sorter_eg dbk_sorter_jet dbk_top_glue
 PNR_PARTS  := dbk_link_select dbk_lane_rx dbk_link_align dbk_link_rx_regs \
               dbk_tower_cal_ctrl dbk_tower_cal_select dbk_tower_cal_layer \
-              dbk_tower_cal_assemble dbk_tower_cal_bank \
+              dbk_tower_cal_assemble dbk_tower_cal_port dbk_tower_cal_bank \
               dbk_egamma_row dbk_egamma_window dbk_egamma_maxima \
               dbk_egamma_sums dbk_egamma_tile dbk_egamma_cut \
               dbk_jet_feed dbk_jet_seed_frame dbk_jet_seed_vmax \
