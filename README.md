@@ -124,6 +124,7 @@ data corruption, hang or missing feature.
 ## Known issues
 
 - `make pnr` fails, so the block is not released. `dbk_ctrl`, both sorters, `dbk_tower_cal_layer` and `dbk_lane_rx` have complete layouts of modules that are unchanged up to the current RTL. `dbk_spy` did not route in three attempts: the third, with its RAMs on the die edges, cleared the global routing overflow, but the detailed router was stopped by the kernel at 9.4 GB at half its first pass. The routers of `dbk_pileup`, `dbk_tower_stream` and `dbk_jet_sum` were stopped by the kernel at 4.5 to 6.8 GB when the shared machine ran out of memory, after clean global routing with positive slack. `dbk_readout`, `dbk_esums`, `dbk_out_fmt` (changed since its clean layout) and the new sub-blocks have no complete layout. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
+- The `make synth` figures are of the RTL before two moves without a change of logic (the e/gamma row blocks into `dbk_egamma`, the calibration table's request and response registers into `dbk_tower_cal_port`), which were not synthesized again at the default build.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,400,608 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - Both gate-level checks ran at zero delay without SDF, on the small-build netlist of an earlier RTL without clock gates. `make gate-top` needs 7.4 GB for its Verilator build. `make gate-ctrl` was not run again. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
