@@ -89,7 +89,7 @@ tree synthesis and signed off in `make pnr`.
 | Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Make target |
 |---|---|---|---|---|---|
 | Default, synthesized bottom up and timed as one design | 2,400,608 | 62 | +992.4 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | `make synth` |
-| Small, synthesized bottom up and timed as one design | 584,284 | 27 | +1099.8 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | `make synth-small` |
+| Small, synthesized bottom up and timed as one design | 585,669 | 27 | +1099.8 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | `make synth-small` |
 
 Layout (`make pnr`) goes block by block at the small build (4 x 8 core, 7 x 7
 jets, 8 objects). Units below about 40,000 cells are laid out whole, and the
