@@ -203,6 +203,42 @@ reference model reports objects of core seeds only, and its check of every
 output frame of these crossings shows that the design reports none at a halo
 maximum.
 
+The scenario ``relock_verify`` (make target ``top-relock_verify``, small build)
+drives a bad frame into a lane that is verifying its lock. With LOCK_GOOD = 12,
+three lanes lose lock in turn and take a CRC error on one verify frame, after
+which the receiver must return to HUNT and lock again on the LOCK_GOOD frames
+that follow the next candidate. The episodes are listed below.
+
+.. table:: Relock episodes of top-relock_verify
+
+   ====  =====  ===================================  ===============  =========================
+   Lane  Skew   Loss of lock                         Bad verify       After the bad frame
+                                                     frame
+   ====  =====  ===================================  ===============  =========================
+   1     16     LOCK_BAD frames with a CRC error     11 (of 11)       Next frame is a candidate
+   4     0      LOCK_BAD frames with a CRC error     1 (of 11)        Next frame is a candidate
+   6     9      Eight frames lost (BCN_ERR_LIMIT     6 (of 11)        Nine frames lost, so HUNT
+                crossing-number errors)                               lasts ten crossings
+   ====  =====  ===================================  ===============  =========================
+
+The testbench predicts each episode with a frame-level receiver written from
+the receiver rules of the specification. It checks that the frames at the
+pins carry exactly the planned CRC errors and losses and that the bad frame is
+the planned verify frame, and it fails if the prediction does not show two
+returns to HUNT, two VERIFY spans and a final lock. LANE_STATUS is read
+throughout each episode, and every read must show a state the receiver holds
+after some word presented from five cycles before the setup phase to the
+PREADY cycle, because the specification gives no delay from the framing to
+the register. The model's register slack of four cycles is used for that.
+Every HUNT or VERIFY span of at least 90 cycles must contain a whole
+LANE_STATUS read, which shows the fall-back to HUNT (lane 6) and both VERIFY
+spans (lanes 1 and 6) in the register. Counter reads during an episode must
+lie between the reads decided four cycles after word 0 left the aligner and
+every read whose last word came before PREADY. The failed-lane bit of every
+output frame of the episode and the five lane counters once the lane is locked
+again must equal the prediction exactly. Accepts cover every crossing of each
+episode, so the reference model also compares their records.
+
 5. Spy, Playback and Register Scenarios
 =======================================
 

@@ -196,6 +196,7 @@ module tb_top;
   /* verilator lint_off DECLFILENAME */
   class tb_scenario;
     `include "tb_scenarios.svh"
+    `include "tb_scen_relock.svh"
   endclass
   /* verilator lint_on DECLFILENAME */
 
@@ -315,6 +316,7 @@ module tb_top;
       "soak_dense": max_cycles = 60000;
       "accuracy": max_cycles = 120000;
       "corners": max_cycles = 30000;
+      "relock_verify": max_cycles = 30000;
       default: begin
         if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
             !scenario.spy_test_cycles(test_name, max_cycles)) begin
@@ -341,6 +343,7 @@ module tb_top;
       "resets":         scenario.test_resets();
       "accuracy":       scenario.test_accuracy();
       "corners":        scenario.test_corners();
+      "relock_verify":  scenario.test_relock_verify();
       default: begin
         scenario.run_spy_test(test_name, handled);
         if (!handled) scenario.run_ctrl_test(test_name);
