@@ -96,6 +96,7 @@ DBK_UTIL_dbk_lane_rx = 40
 DBK_UTIL_dbk_tower_stream    = 20
 DBK_UTIL_dbk_tower_cal_layer = 20
 DBK_UTIL_dbk_tower_cal_bank  = 30
+DBK_UTIL_dbk_jet_tile        = 30
 
 # A lane receiver writes its frame buffer straight from an input register, and
 # the one-corner register-file model asks a hold time that the fast corner only
