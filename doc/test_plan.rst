@@ -59,7 +59,9 @@ to ``build/cov/uncovered.txt``, and annotated sources to ``build/cov/annotate``.
 
 Every cover point is an SVA ``cover property`` in one of the cover modules
 ``dbk_cov_data``, ``dbk_cov_halo`` and ``dbk_cov_ctrl`` (``dv/cov``), which
-are bound into ``dbk_top`` in both top-level models. ``make coverage`` reads the hit count
+are bound into ``dbk_top`` in both top-level models, or in ``dbk_cov_lane``,
+which is bound into every lane receiver in both top-level models and in the
+link receive unit test. ``make coverage`` reads the hit count
 of each point named in the first column of the tables below from the merged
 coverage data, and fails when a point is missing or was never hit.
 
@@ -89,8 +91,9 @@ The cover points of the trigger path and the readout are listed below.
    ``cp_jet_plateau``           A jet seed with an equal 3x3 sum to its right  dbk_cov_data    top-small
                                 or below (plateau, one object)
    ``cp_jet_halo_max_above``    A 3x3 sum in the halo row above the core at    dbk_cov_halo    top-corners
-                                the seed threshold that beats every sum of its
-                                jet window (a seed of the neighbouring chip)
+                                the seed threshold that beats every sum of
+                                its jet window (a seed of the neighbouring
+                                chip)
    ``cp_jet_halo_max_below``    The same in the halo row below the core        dbk_cov_halo    top-corners
    ``cp_jet_halo_max_left``     The same in the halo column left of the core   dbk_cov_halo    top-corners
    ``cp_jet_halo_max_right``    The same in the halo column right of the core  dbk_cov_halo    top-corners
@@ -106,6 +109,8 @@ The cover points of the trigger path and the readout are listed below.
    ``cp_lane_crc``              A crossing failed by a CRC error               dbk_cov_data    not run (top-lanes)
    ``cp_lane_crc_relock``       A lane that lost lock after a CRC error in a   dbk_cov_data    not run (top-lanes)
                                 run locks again while RUNNING
+   ``cp_lane_verify_hunt``      A lane receiver sent from VERIFY back to HUNT  dbk_cov_lane    unit-link_rx, not run
+                                by a bad frame                                                 (top-relock_verify)
    ``cp_window_wrap``           A readout window read across the 512-row wrap  dbk_cov_data    top-corners
                                 of the latency buffer
    ``cp_derand_full_drop``      An accept dropped because no derandomizer      dbk_cov_data    not run (top-derand_full)

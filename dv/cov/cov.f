@@ -1,4 +1,6 @@
 dv/cov/dbk_cov_data.sv
 dv/cov/dbk_cov_ctrl.sv
 dv/cov/dbk_cov_halo.sv
+dv/cov/dbk_cov_lane.sv
 dv/cov/dbk_cov_bind.sv
+dv/cov/dbk_cov_lane_bind.sv

@@ -1,2 +1,4 @@
 -f rtl/link_rx/link_rx.f
+dv/cov/dbk_cov_lane.sv
+dv/cov/dbk_cov_lane_bind.sv
 dv/unit/link_rx/tb_link_rx.sv

@@ -886,6 +886,24 @@ module tb_link_rx;
     $display("[%0d] %s: lane registers compared, %0d errors so far", cyc, label, errors);
   endtask
 
+  // First crossing from n0 to n1 in which the lane was good, or -1
+  function automatic int first_good(input int lane, input int n0, input int n1);
+    for (int n = n0; n <= n1; n++) begin
+      if (out_status[n%HISTORY][lane] == ST_GOOD) return n;
+    end
+    return -1;
+  endfunction
+
+  task automatic expect_first_good(input int lane, input int n0, input int n1, input int expected,
+                                   input string label);
+    checks++;
+    if (first_good(lane, n0, n1) != expected) begin
+      $display("ERROR %s: lane %0d first good in crossing %0d, expected %0d", label, lane,
+               first_good(lane, n0, n1), expected);
+      errors++;
+    end
+  endtask
+
   task automatic wait_crossing_done(input int n);
     while (cyc < xing_cycle[n] + xing_latency[n] + WORDS + 4) @(negedge clk);
     while (cyc < xing_cycle[n] + SKEW_MAX + WORDS + 4) @(negedge clk);
@@ -996,10 +1014,13 @@ module tb_link_rx;
     register_tests();
     check_lane_registers("after reset");
 
-    // Lock from power-up, skews 0 and 16 on neighbouring lanes
+    // Lock from power-up, skews 0 and 16 on neighbouring lanes. A CRC error
+    // in the second frame sends lane 8 from VERIFY back to HUNT, so it needs
+    // three more good frames and locks two crossings after the others.
     clear_plan();
     random_skews();
     for (int k = 8; k < 40; k++) must_good[k] = 1;
+    events[8][1] = EV_DATA;
     first = num_xing;
     last  = schedule_phase(40, 3564, 100, 0);
     history_case(first, 7);
@@ -1010,6 +1031,8 @@ module tb_link_rx;
                first + 4);
       errors++;
     end
+    expect_first_good(0, first, last, first + 2, "power-up lock");
+    expect_first_good(8, first, last, first + 4, "bad frame in VERIFY");
 
     // Frame errors, lane loss, slips and relock
     clear_plan();
@@ -1019,6 +1042,7 @@ module tb_link_rx;
     events[8][12]  = EV_MISLABEL;
     events[14][14] = EV_CRC;
     for (int k = 15; k < 18; k++) events[0][k] = EV_DATA;
+    events[0][19] = EV_DATA;
     for (int k = 30; k < 33; k++) events[1][k] = EV_DATA;
     events[9][20] = EV_LOST;
     events[9][21] = EV_LOST;
@@ -1034,9 +1058,14 @@ module tb_link_rx;
     events[15][40] = EV_MARKER;
     events[15][41] = EV_TAG;
     events[15][42] = EV_DATA;
+    first = num_xing;
     last = schedule_phase(60, 3564, 140, 0);
     wait_crossing_done(last);
     check_lane_registers("frame errors");
+
+    // Lane 0 drops lock with its third bad frame (crossing 17), verifies
+    // frame 18, loses it to the bad frame 19 and locks with frame 22
+    expect_first_good(0, first + 18, last, first + 22, "relock after a bad frame in VERIFY");
 
     // Disabled lanes, immediate lock and short limits
     cfg = shadow;
