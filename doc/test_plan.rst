@@ -203,6 +203,25 @@ reference model reports objects of core seeds only, and its check of every
 output frame of these crossings shows that the design reports none at a halo
 maximum.
 
+The clamp of Ex and Ey to the 16-bit signed range has a directed test of its
+own, listed below. Its tower arrays hold no saturated tower, so every Ex and Ey
+flag it expects comes from the clamp alone, and the testbench counts the
+crossings of each clamp direction from its own sums of the arrays it sends.
+
+.. table:: Directed data-path tests
+
+   =========================  =======  ===============================================  =======================================
+   Make target                Build    Testbench checks                                 Cover points hit
+   =========================  =======  ===============================================  =======================================
+   ``top-esums_clamp``        default  Ex, Ey and their flags against its own sums on   None (no energy-sum cover point yet)
+                                       held arrays that take each past +32767 and
+                                       below -32768 (from one LSB of the scalar sum
+                                       past the edge to the smallest Ex and largest
+                                       Ey sums that COS, SIN and unsaturated towers
+                                       allow) and exactly to 32767 and -32768; each
+                                       direction on at least four crossings
+   =========================  =======  ===============================================  =======================================
+
 5. Spy, Playback and Register Scenarios
 =======================================
 

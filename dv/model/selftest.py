@@ -192,6 +192,39 @@ def test_sorting_and_sums():
     expect("ET above 0xFFFF clamps and flags", (sums.et, sums.et_flag), (0xFFFF, 1))
 
 
+def test_ex_ey_clamp():
+    # COS[0] = 2047, COS[1] = -2048, SIN[2] = 2047, SIN[3] = -2048; 2^26 = 32768 * 2048
+    build = small_build()
+    physics = PhysicsSet(build)
+    physics.trig[0, 0] = 2047
+    physics.trig[1, 0] = 0x800
+    physics.trig[2, 1] = 2047
+    physics.trig[3, 1] = 0x800
+    tower_sat = np.zeros((build.eta, build.phi), dtype=bool)
+    cases = [("2^26 - 1 is the top edge", 34817, 2032, (32767, 0)),
+             ("2^26 clamps to 32767 and flags", 34816, 2031, (32767, 1)),
+             ("-2^26 is the bottom edge", 0, 32768, (-32768, 0)),
+             ("-2^26 - 1 floors to -32769, clamps and flags", 1, 32769, (-32768, 1)),
+             ("-2^26 + 2047 floors to the bottom edge", 1, 32768, (-32768, 0)),
+             ("far above clamps and flags", 300000, 0, (32767, 1)),
+             ("far below clamps and flags", 0, 300000, (-32768, 1))]
+    for name, positive, negative, want in cases:
+        total = empty(build)
+        total[HALO, HALO] = positive
+        total[HALO, HALO + 1] = negative
+        total[HALO, HALO + 2] = positive
+        total[HALO, HALO + 3] = negative
+        sums = energy_sums(build, physics, total, tower_sat, [])
+        expect(f"Ex {name}", (sums.ex, sums.ex_flag), want)
+        expect(f"Ey {name}", (sums.ey, sums.ey_flag), want)
+    total = empty(build)
+    total[HALO, HALO] = 10
+    tower_sat[HALO + 3, HALO + 7] = True
+    sums = energy_sums(build, physics, total, tower_sat, [])
+    expect("a saturated tower flags Ex and Ey in range",
+           (sums.ex, sums.ex_flag, sums.ey, sums.ey_flag), (9, 1, 0, 1))
+
+
 # ----------------------------------------------------------------------------
 # Frame and record layout
 # ----------------------------------------------------------------------------
@@ -536,6 +569,7 @@ def main():
     test_windows()
     test_pileup()
     test_sorting_and_sums()
+    test_ex_ey_clamp()
     test_layout()
     test_lane()
     test_independent()

@@ -646,4 +646,5 @@ endtask
 
 `include "tb_scen_ctrl.svh"
 `include "tb_scen_corner.svh"
+`include "tb_scen_esums.svh"
 `include "tb_scen_spy.svh"

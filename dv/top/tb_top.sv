@@ -315,6 +315,7 @@ module tb_top;
       "soak_dense": max_cycles = 60000;
       "accuracy": max_cycles = 120000;
       "corners": max_cycles = 30000;
+      "esums_clamp": max_cycles = 30000;
       default: begin
         if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
             !scenario.spy_test_cycles(test_name, max_cycles)) begin
@@ -341,6 +342,7 @@ module tb_top;
       "resets":         scenario.test_resets();
       "accuracy":       scenario.test_accuracy();
       "corners":        scenario.test_corners();
+      "esums_clamp":    scenario.test_esums_clamp();
       default: begin
         scenario.run_spy_test(test_name, handled);
         if (!handled) scenario.run_ctrl_test(test_name);

@@ -13,7 +13,7 @@ TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log
 TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small \
                   ctrl_states ctrl_flywheel ctrl_resets spy playback corners
 TOP_TEST_NAMES += spy_default playback_default playback_reset spy_overwrite spy_crc_lane \
-                  spy_arming prdata
+                  spy_arming prdata esums_clamp
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
