@@ -317,6 +317,7 @@ module tb_top;
       "accuracy": max_cycles = 120000;
       "corners": max_cycles = 30000;
       "relock_verify": max_cycles = 30000;
+      "esums_clamp": max_cycles = 30000;
       default: begin
         if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
             !scenario.spy_test_cycles(test_name, max_cycles)) begin
@@ -344,6 +345,7 @@ module tb_top;
       "accuracy":       scenario.test_accuracy();
       "corners":        scenario.test_corners();
       "relock_verify":  scenario.test_relock_verify();
+      "esums_clamp":    scenario.test_esums_clamp();
       default: begin
         scenario.run_spy_test(test_name, handled);
         if (!handled) scenario.run_ctrl_test(test_name);
