@@ -207,8 +207,10 @@ def main():
     if not names:
         failures.append(f"no cover points found in {args.plan.name}")
     missed = []
+    absent = []
     for name in names:
         if name not in user_seen:
+            absent.append(name)
             failures.append(f"cover point {name} is not in the coverage data")
             print(f"cover {name:<32} absent")
         else:
@@ -223,7 +225,7 @@ def main():
     unknown = [name for name in missed if name not in known]
     if unknown:
         failures.append(f"{len(unknown)} cover points never hit: {' '.join(unknown)}")
-    hit_points = len(names) - len(missed)
+    hit_points = len(names) - len(missed) - len(absent)
     print(f"cover points hit: {hit_points} of {len(names)}")
 
     if args.uncovered:

@@ -17,6 +17,7 @@ package tb_pkg;
   localparam int MAX_REPORTED = 40;
   localparam int OUT_WORDS = NUM_OUT_LANES * WORDS_PER_FRAME;
   localparam int CRC_CHECK = 16'h29B1;
+  localparam logic [15:0] TB_CRC_POLY = 16'h1021;
   localparam int LATENCY_LIMIT = 45;
   localparam int STALL_CYCLES = 200;
 
@@ -89,7 +90,7 @@ package tb_pkg;
     for (int value = 0; value < 256; value++) begin
       remainder = 16'(value) << 8;
       for (int b = 0; b < 8; b++) begin
-        remainder = remainder[15] ? ((remainder << 1) ^ CRC_POLY) : (remainder << 1);
+        remainder = remainder[15] ? ((remainder << 1) ^ TB_CRC_POLY) : (remainder << 1);
       end
       crc_table[value] = remainder;
     end

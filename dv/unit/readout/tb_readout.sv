@@ -15,6 +15,7 @@ module tb_readout;
   localparam int ORBIT_XINGS      = 3564;
   localparam int ROWS             = LATENCY_ROWS;
   localparam int SLOTS            = DERAND_SLOTS;
+  localparam int BUSY_FREE        = 4;
   localparam int LOST_MAX         = 4095;
   localparam int RATE_WINDOW      = 128;
   localparam int RATE_LIMIT       = 8;
@@ -299,7 +300,7 @@ module tb_readout;
         end
       end
 
-      expected_busy = (SLOTS - outstanding) < BUSY_FREE_SLOTS;
+      expected_busy = (SLOTS - outstanding) < BUSY_FREE;
 
       // A clear wins over a count in the same cycle
       if (cnt_clear) begin
