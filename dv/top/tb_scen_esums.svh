@@ -2,15 +2,8 @@
 // tb_scen_esums.svh : clamp of Ex and Ey to the 16-bit signed range
 // ============================================================================
 
-// Ex and Ey of section 6.7 of the specification are (sum of COS[j] * C[j]) >> 11
-// and (sum of SIN[j] * C[j]) >> 11, clamped to -32768 to 32767, with their flag
-// set when clamped. The scenario holds directed tower arrays without any
-// saturated tower, so every Ex and Ey flag it expects comes from the clamp
-// alone. The testbench computes the scalar sums itself from the arrays it sends
-// and the COS and SIN it writes (the calibration stays at its reset value, which
-// passes raw values up to 1022 unchanged), counts the crossings of each clamp
-// direction and compares Ex, Ey and their flags in the output frames. The
-// reference model compares every frame in full.
+// The calibration stays at its reset value, which passes raw values up to 1022
+// unchanged, so the testbench sums the arrays it sends to get Ex and Ey.
 
 localparam int ESUMS_MAX = 32767;
 localparam int ESUMS_MIN = -32768;
