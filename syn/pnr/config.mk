@@ -128,6 +128,13 @@ DBK_PIN_ARGS_dbk_tower_stream  = -min_distance 1 -min_distance_in_tracks
 
 DBK_PIN_ARGS_dbk_spy           = -exclude left:* -exclude right:*
 
+# Small blocks on a pipeline boundary have more port bits than a die sized by
+# their cells can hold on one layer per edge, so they take the same pin layers.
+DBK_DENSE_PINS := dbk_link_select dbk_top_glue
+$(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_H_$(block) = M4 M6))
+$(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_V_$(block) = M5 M7))
+$(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PIN_ARGS_$(block) = -min_distance 1 -min_distance_in_tracks))
+
 ifneq ($(DBK_PINS_H_$(DBK_BLOCK)),)
 export IO_PLACER_H     = $(DBK_PINS_H_$(DBK_BLOCK))
 export IO_PLACER_V     = $(DBK_PINS_V_$(DBK_BLOCK))
