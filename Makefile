@@ -38,7 +38,7 @@ $(shell mkdir -p $(BUILD) && (echo '$(SIM_FLAGS)' | cmp -s - $(MODEL_STAMP) \
           || echo '$(SIM_FLAGS)' > $(MODEL_STAMP)))
 
 RTL_SOURCES  := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)
-UNIT_SOURCES := $(wildcard dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh)
+UNIT_SOURCES := $(wildcard dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/common/*.sv dv/cov/*.sv)
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 

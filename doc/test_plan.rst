@@ -59,7 +59,9 @@ to ``build/cov/uncovered.txt``, and annotated sources to ``build/cov/annotate``.
 
 Every cover point is an SVA ``cover property`` in one of the cover modules
 ``dbk_cov_data``, ``dbk_cov_halo`` and ``dbk_cov_ctrl`` (``dv/cov``), which
-are bound into ``dbk_top`` in both top-level models. ``make coverage`` reads the hit count
+are bound into ``dbk_top`` in both top-level models, or in ``dbk_cov_sums``,
+which is bound into ``dbk_esums`` in the top-level models and in the energy-sum
+unit tests. ``make coverage`` reads the hit count
 of each point named in the first column of the tables below from the merged
 coverage data, and fails when a point is missing or was never hit.
 
@@ -98,6 +100,10 @@ The cover points of the trigger path and the readout are listed below.
    ``cp_sums_tower_saturated``  Sum flags set by a saturated tower while the   dbk_cov_data    top-small
                                 scalar sum is in range
    ``cp_sums_ht_saturated``     HT flagged as saturated                        dbk_cov_data    top-small
+   ``cp_sums_ex_high``          Ex clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums
+   ``cp_sums_ex_low``           Ex clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums
+   ``cp_sums_ey_high``          Ey clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums
+   ``cp_sums_ey_low``           Ey clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums
    ``cp_lane_disabled``         A crossing with a disabled lane                dbk_cov_data    top-corners
    ``cp_lane_unlocked``         A crossing failed by an unlocked lane          dbk_cov_data    top-small
    ``cp_lane_align``            A crossing failed by an alignment error        dbk_cov_data    top-corners

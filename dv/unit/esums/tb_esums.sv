@@ -27,6 +27,9 @@ module tb_esums;
   localparam int SIGNED_MIN      = -32768;
   localparam int TOWER_MAX       = 1023;
   localparam int ET_CEILING      = CORE_ETA * CORE_PHI * 2 * TOWER_MAX;
+  localparam int CLAMP_LAYER     = 1000;
+  localparam int CLAMP_TOTAL_MAX = 64000;
+  localparam int OTHER_TRIG_MAX  = 500;
   // verilog_format: on
 
   typedef enum int {
@@ -104,6 +107,10 @@ module tb_esums;
   int unsigned ex_low = 0;
   int unsigned ey_high = 0;
   int unsigned ey_low = 0;
+  int unsigned clean_ex_high = 0;
+  int unsigned clean_ex_low = 0;
+  int unsigned clean_ey_high = 0;
+  int unsigned clean_ey_low = 0;
   int unsigned ht_clamps = 0;
   int unsigned exact_xy = 0;
   int unsigned below_threshold = 0;
@@ -191,11 +198,15 @@ module tb_esums;
     result.ex_sat = clamped || tower_sat;
     if (ex > SIGNED_MAX) ex_high++;
     if (ex < SIGNED_MIN) ex_low++;
+    if (ex > SIGNED_MAX && !tower_sat) clean_ex_high++;
+    if (ex < SIGNED_MIN && !tower_sat) clean_ex_low++;
     if (!clamped && ex != 0) exact_xy++;
     result.ey     = SUM_W'(clamp_signed(ey, clamped));
     result.ey_sat = clamped || tower_sat;
     if (ey > SIGNED_MAX) ey_high++;
     if (ey < SIGNED_MIN) ey_low++;
+    if (ey > SIGNED_MAX && !tower_sat) clean_ey_high++;
+    if (ey < SIGNED_MIN && !tower_sat) clean_ey_low++;
     result.ht     = SUM_W'(clamp_unsigned(ht, clamped));
     result.ht_sat = clamped || jet_sat;
     if (clamped) ht_clamps++;
@@ -466,9 +477,7 @@ module tb_esums;
     end
   endtask
 
-  task automatic run_crossings(input int count, input tower_mode_e mode, input bit sat_inject,
-                               input bit large_jets);
-    enqueue_crossings(count, mode, sat_inject, large_jets);
+  task automatic wait_for_sums();
     while (row_queue.size() > 0 || jet_queue.size() > 0 || row_next >= 0 || batch_next >= 0) begin
       @(posedge clk);
     end
@@ -477,6 +486,116 @@ module tb_esums;
       fail($sformatf("%0d sums missing", expect_queue.size()));
       expect_queue.delete();
     end
+  endtask
+
+  task automatic run_crossings(input int count, input tower_mode_e mode, input bit sat_inject,
+                               input bit large_jets);
+    enqueue_crossings(count, mode, sat_inject, large_jets);
+    wait_for_sums();
+  endtask
+
+  task automatic run_towers(input int em[ETA][PHI], input int had[ETA][PHI]);
+    rows_item_t rows_item;
+    jets_item_t jets_item;
+    expect_t    item;
+    rows_item.em  = em;
+    rows_item.had = had;
+    for (int k = 0; k < NUM_JET_TILES; k++) jets_item.jets[k] = random_jet(1'b0);
+    rows_item.start = cycle + 4;
+    jets_item.start = rows_item.start + jet_delay;
+    item.sums       = reference(rows_item.em, rows_item.had, jets_item.jets);
+    item.due_cycle  = jets_item.start + CORE_GROUPS - 1 + SUMS_LATENCY;
+    expect_queue.push_back(item);
+    row_queue.push_back(rows_item);
+    jet_queue.push_back(jets_item);
+    wait_for_sums();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Ex and Ey clamps without saturated towers
+  // --------------------------------------------------------------------------
+  // Smallest column total whose product with the coefficient leaves the
+  // 16-bit range after the shift
+  function automatic int first_clamping_total(input int coefficient);
+    for (int total = 1; total <= CLAMP_TOTAL_MAX; total++) begin
+      longint value;
+      value = floor_shift(longint'(coefficient) * total);
+      if (value > SIGNED_MAX || value < SIGNED_MIN) return total;
+    end
+    return 0;
+  endfunction
+
+  // Core towers are zero outside the chosen phi columns, where the clamped
+  // component has its extreme coefficient and the other one a small one
+  task automatic clamp_case(input bit is_sin, input bit negative, input int total);
+    int column_order[CORE_PHI];
+    int columns;
+    int left;
+    int em          [ETA][PHI];
+    int had         [ETA][PHI];
+
+    foreach (column_order[j]) column_order[j] = j;
+    for (int j = CORE_PHI - 1; j > 0; j--) begin
+      int pick;
+      int kept;
+      pick               = $urandom_range(0, j);
+      kept               = column_order[j];
+      column_order[j]    = column_order[pick];
+      column_order[pick] = kept;
+    end
+    columns = (total + CORE_ETA * 2 * CLAMP_LAYER - 1) / (CORE_ETA * 2 * CLAMP_LAYER);
+    columns = columns + $urandom_range(0, CORE_PHI - columns);
+
+    for (int j = 0; j < CORE_PHI; j++) begin
+      trig_write(j, is_sin, $urandom_range(0, 4095) - 2048, 4'hF);
+      trig_write(j, !is_sin, $urandom_range(0, 4095) - 2048, 4'hF);
+    end
+    for (int k = 0; k < columns; k++) begin
+      trig_write(column_order[k], is_sin, negative ? TRIG_MIN : TRIG_MAX, 4'hF);
+      trig_write(column_order[k], !is_sin,
+                 $urandom_range(0, 2 * OTHER_TRIG_MAX) - OTHER_TRIG_MAX, 4'hF);
+    end
+    commit();
+
+    // Halo towers must not count
+    for (int r = 0; r < ETA; r++) begin
+      for (int p = 0; p < PHI; p++) begin
+        em[r][p]  = random_layer(TOWERS_SMALL);
+        had[r][p] = random_layer(TOWERS_SMALL);
+      end
+    end
+    for (int r = HALO; r < HALO + CORE_ETA; r++) begin
+      for (int p = HALO; p < HALO + CORE_PHI; p++) begin
+        em[r][p]  = 0;
+        had[r][p] = 0;
+      end
+    end
+
+    // Spread the total evenly over the chosen columns
+    left = total;
+    for (int k = 0; k < columns; k++) begin
+      int share;
+      share = left / (columns - k);
+      left  = left - share;
+      for (int r = HALO; r < HALO + CORE_ETA && share > 0; r++) begin
+        int p;
+        p         = HALO + column_order[k];
+        em[r][p]  = (share > CLAMP_LAYER) ? CLAMP_LAYER : share;
+        share     = share - em[r][p];
+        had[r][p] = (share > CLAMP_LAYER) ? CLAMP_LAYER : share;
+        share     = share - had[r][p];
+      end
+    end
+    run_towers(em, had);
+  endtask
+
+  // Last total in range, first total out of range and one well beyond
+  task automatic clamp_direction(input bit is_sin, input bit negative);
+    int first;
+    first = first_clamping_total(negative ? TRIG_MIN : TRIG_MAX);
+    clamp_case(is_sin, negative, first - 1);
+    clamp_case(is_sin, negative, first);
+    clamp_case(is_sin, negative, $urandom_range(first, CLAMP_TOTAL_MAX));
   endtask
 
   // --------------------------------------------------------------------------
@@ -592,6 +711,11 @@ module tb_esums;
     run_crossings(XINGS_PER_PHASE / 3, TOWERS_MEDIUM, 1'b1, 1'b1);
     jet_delay = 12;
 
+    // Ex and Ey clamps in both directions
+    for (int direction = 0; direction < 4; direction++) begin
+      clamp_direction(direction[1], direction[0]);
+    end
+
     // Reset in mid-traffic, then an access in the first cycle after it
     enqueue_crossings(6, TOWERS_FULL, 1'b1, 1'b1);
     repeat (30) @(negedge clk);
@@ -629,10 +753,13 @@ module tb_esums;
     $display(
         "cases: exact Ex/Ey %0d, below threshold %0d, saturated towers %0d, sat jets %0d, clean %0d",
         exact_xy, below_threshold, sat_towers, sat_jets, clean_xings);
+    $display("cases: unsaturated clamps Ex high %0d low %0d, Ey high %0d low %0d", clean_ex_high,
+             clean_ex_low, clean_ey_high, clean_ey_low);
     // The smallest builds cannot reach the ET limit
     if ((ET_CEILING > SUM_MAX && et_clamps == 0) || ex_high == 0 || ex_low == 0 || ey_high == 0 || ey_low == 0 ||
         ht_clamps == 0 || exact_xy == 0 || below_threshold == 0 || sat_towers == 0 ||
-        sat_jets == 0 || clean_xings == 0) begin
+        sat_jets == 0 || clean_xings == 0 || clean_ex_high == 0 || clean_ex_low == 0 ||
+        clean_ey_high == 0 || clean_ey_low == 0) begin
       fail("a required case was not exercised");
     end
     if (errors == 0) $display("TEST PASSED");
