@@ -5,7 +5,7 @@
 
 import os
 import sys
-from bisect import bisect_right
+from bisect import bisect_left, bisect_right
 from collections import Counter
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -14,7 +14,8 @@ from config import LATENCY_LIMIT, Build
 from counters import CounterCheck
 from frames import output_field, output_frame, record_words
 from independent import ACCURACY_RUN_CROSSINGS, SCIPY_ERROR, IndependentCheck
-from links import STATUS_CRC, STATUS_GOOD, STATUS_NAMES, align_epoch, align_variants, split_lanes
+from links import (STATUS_CRC, STATUS_GOOD, STATUS_NAMES, align_epoch, align_variants,
+                   lane_prefix, split_lanes)
 from logs import LogError, read_run
 from readout import ReadoutCheck
 from spy import (IN_ENTRIES, MASK32, RULE_PLAYBACK_STOP, SpyCheck, played_words,
@@ -317,6 +318,12 @@ class Checker:
         so each crossing it allows is tried on the frames that follow it.
         """
         crossings = epoch.crossings
+
+        # The lanes run once up to the first enabling write, and every alignment
+        # with played words goes on from there
+        split = min(session.on_low for session in sessions)
+        prefixes = [lane_prefix(streams[lane], reads[lane], settings, epoch.release, epoch.stop,
+                                split) for lane in range(self.build.num_lanes)]
         for number, session in enumerate(sessions):
             session.candidates = session_candidates(session, crossings)
             if not session.candidates:
@@ -327,7 +334,8 @@ class Checker:
             for start in session.candidates:
                 session.start = start
                 aligned = self.played_alignment(epoch, streams, reads, settings,
-                                                sessions[:number + 1], quiet=True)
+                                                sessions[:number + 1], quiet=True,
+                                                prefixes=prefixes)
                 scores.append((self.playback_score(crossings, aligned, start, seen, latency),
                                -start))
             session.start = -max(scores)[1]
@@ -335,7 +343,8 @@ class Checker:
                 f"playback enabled in cycles {session.on_low}..{session.on_high}: first played "
                 f"crossing {session.start} (cycle {crossings[session.start].cycle}), "
                 f"candidates {session.candidates} matched {[s for s, _ in scores]} frames")
-        return self.played_alignment(epoch, streams, reads, settings, sessions)
+        return self.played_alignment(epoch, streams, reads, settings, sessions,
+                                     prefixes=prefixes)
 
     def exclude_relock(self, epoch, streams, sessions):
         """Crossings whose lanes relock after a PLAYBACK clear cut a played frame."""
@@ -373,7 +382,8 @@ class Checker:
                 score += 1
         return score
 
-    def played_alignment(self, epoch, streams, reads, settings, sessions, quiet=False):
+    def played_alignment(self, epoch, streams, reads, settings, sessions, quiet=False,
+                         prefixes=None):
         crossings = epoch.crossings
         num_lanes = self.build.num_lanes
         forever = 1 << 62
@@ -404,8 +414,16 @@ class Checker:
         variants = []
         for lane in range(num_lanes):
             cycles, words = streams[lane]
-            kept = [(c, w) for c, w in zip(cycles, words)
-                    if not any(low <= c <= high for low, high in silent)]
+
+            # Words outside the silent windows, found by bisection on the sorted cycles
+            kept = []
+            position = 0
+            for first, last in sorted((bisect_left(cycles, low), bisect_right(cycles, high))
+                                      for low, high in silent):
+                kept += zip(cycles[position:first], words[position:first])
+                position = max(position, last)
+            kept += zip(cycles[position:], words[position:])
+
             for low, high in [(s.on_low, s.on_high) for s in sessions] + \
                     [(s.off_low, s.off_high) for s in sessions if s.off_low is not None]:
                 if not quiet and any(low <= c <= high for c in cycles):
@@ -419,7 +437,7 @@ class Checker:
                 if not lane_variants or stream != lane_variants[0][0]:
                     lane_variants.append((stream, epoch.release))
             variants.append(lane_variants)
-        return align_variants(variants, reads, settings, epoch.stop)
+        return align_variants(variants, reads, settings, epoch.stop, prefixes)
 
     # ------------------------------------------------------------------------
     # Whole run

@@ -209,39 +209,86 @@ def split_lanes(logs, num_lanes):
     return streams
 
 
-def run_lane(stream, reads, settings, start, stop):
-    """Run one lane over its words and alignment reads.
+class LaneRun:
+    """One lane receiver taking its words up to each alignment read."""
 
-    reads: list of (read cycle, expected tag, enabled, bcn_limit), where the read
-    cycle is phase 0 plus ALIGN_LATENCY. settings: list of (cycle, (lock_good,
-    lock_bad)) in force from that cycle. Yields (status, words, lane).
-    """
-    cycles, words = stream
-    lane = Lane()
-    position = int(np.searchsorted(cycles, start))
-    count = len(cycles)
-    change = 0
-    current = settings[0][1]
+    def __init__(self, stream, settings, start, stop):
+        self.cycles, self.words = stream
+        self.settings = settings
+        self.stop = stop
+        self.lane = Lane()
+        self.position = int(np.searchsorted(self.cycles, start))
+        self.change = 0
+        self.current = settings[0][1]
+        self.reads_done = 0
 
-    def push_until(last):
-        nonlocal position, change, current
+    def resumed(self, stream):
+        """A copy that goes on with stream, which holds the same words so far."""
+        other = LaneRun.__new__(LaneRun)
+        other.cycles, other.words = stream
+        other.settings = self.settings
+        other.stop = self.stop
+        other.lane = self.lane.clone()
+        other.position = self.position
+        other.change = self.change
+        other.current = self.current
+        other.reads_done = self.reads_done
+        return other
+
+    def push_until(self, last):
+        cycles, words, settings, stop = self.cycles, self.words, self.settings, self.stop
+        position, change, current = self.position, self.change, self.current
+        lane = self.lane
+        count = len(cycles)
         while position < count and cycles[position] <= last and cycles[position] < stop:
             while change < len(settings) and settings[change][0] <= cycles[position]:
                 current = settings[change][1]
                 change += 1
             lane.push(words[position], current)
             position += 1
+        self.position, self.change, self.current = position, change, current
 
-    for read_cycle, expected, enabled, bcn_limit in reads:
+    def read(self, read):
+        read_cycle, expected, enabled, bcn_limit = read
         horizon = read_cycle - READ_MARGIN
-        push_until(horizon)
-        status, frame, drop = lane.read(expected, enabled, bcn_limit)
+        self.push_until(horizon)
+        status, frame, drop = self.lane.read(expected, enabled, bcn_limit)
 
         # A crossing-number drop lets one more word be framed in LOCKED
         if drop:
-            push_until(horizon + DROP_DELAY)
-            lane.drop_lock()
-        yield status, frame, lane
+            self.push_until(horizon + DROP_DELAY)
+            self.lane.drop_lock()
+        self.reads_done += 1
+        return status, frame
+
+
+def run_lane(stream, reads, settings, start, stop, resume=None):
+    """Run one lane over its words and alignment reads.
+
+    reads: list of (read cycle, expected tag, enabled, bcn_limit), where the read
+    cycle is phase 0 plus ALIGN_LATENCY. settings: list of (cycle, (lock_good,
+    lock_bad)) in force from that cycle. Yields (status, words, lane). A resume
+    state from lane_prefix goes on from the first read that it left out.
+    """
+    run = LaneRun(stream, settings, start, stop) if resume is None else resume.resumed(stream)
+    for index in range(run.reads_done, len(reads)):
+        status, frame = run.read(reads[index])
+        yield status, frame, run.lane
+
+
+def lane_prefix(stream, reads, settings, start, stop, split):
+    """Results of the reads before cycle split, and the state after them.
+
+    These reads take no word from split on, so any stream with the same words
+    before split gives the same results and may resume from that state.
+    """
+    run = LaneRun(stream, settings, start, stop)
+    results = []
+    for read in reads:
+        if read[0] >= split:
+            break
+        results.append(run.read(read))
+    return results, run
 
 
 def align_epoch(streams, reads_by_lane, settings, release, stop):
@@ -256,19 +303,29 @@ def align_epoch(streams, reads_by_lane, settings, release, stop):
     return align_variants(variants, reads_by_lane, settings, stop)
 
 
-def align_variants(variants_by_lane, reads_by_lane, settings, stop):
+def align_variants(variants_by_lane, reads_by_lane, settings, stop, prefixes=None):
     """Alignment results per lane over every variant of its input.
 
     A variant is a word stream and the cycle from which the receiver takes it. The
     variants are compared until their receiver states agree, which they keep doing
     from then on because they see the same words. An outcome is decided when every
     variant still running gives it.
+
+    prefixes, from lane_prefix, holds per lane the results of the first reads, which
+    every variant of that lane shares. Those variants agree after the first read,
+    so only the first one goes on from the saved state.
     """
     results = []
     for lane, variants in enumerate(variants_by_lane):
         reads = reads_by_lane[lane]
-        runs = [run_lane(stream, reads, settings, start, stop) for stream, start in variants]
-        merged = []
+        if prefixes is not None and prefixes[lane][0]:
+            done, resume = prefixes[lane]
+            stream, start = variants[0]
+            runs = [run_lane(stream, reads, settings, start, stop, resume)]
+            merged = [(status, frame, True) for status, frame in done]
+        else:
+            runs = [run_lane(stream, reads, settings, start, stop) for stream, start in variants]
+            merged = []
         for first in runs[0]:
             others = [next(run) for run in runs[1:]]
             same = all(first[:2] == other[:2] for other in others)
