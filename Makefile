@@ -16,12 +16,15 @@ TOP_F      := rtl/dbk_top.f
 # and make test and make coverage share it. The start-up code (coverage
 # point tables of up to 40,000 lines in one function) is compiled without
 # optimization, because gcc spends over 20 minutes on one such file at -O1.
+# SIM_OPT=-O0 builds a model in about half the time, and the mutant copies use
+# it for the unit tests that run for seconds.
 COVERAGE   ?= 1
+SIM_OPT    ?= -O1
 MODEL_JOBS ?= $(if $(filter 1,$(JOBS)),1,2)
 COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique \
-              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+              -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
               --output-split 20000 $(COV_FLAGS)
 RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 

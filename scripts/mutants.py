@@ -30,6 +30,10 @@ TOTAL = 30
 MAX_WAIVERS = 2
 SEED_TEXT = "dubreka-cjt mutant draw"
 COPY_ITEMS = ("rtl", "dv", "scripts", "Makefile")
+# Unit models of the copies are compiled at -O1, or at -O0 for the tests whose
+# model builds faster by more than the test then runs slower. The level changes
+# no test outcome.
+MODEL_OPT = {"unit-ctrl": "-O0", "unit-readout": "-O0", "unit-spy": "-O0"}
 
 # ----------------------------------------------------------------------------
 # Units, their RTL folders and the test that must catch their faults
@@ -314,7 +318,8 @@ def make_copy(row, name):
     for item in COPY_ITEMS:
         source = ROOT / item
         if source.is_dir():
-            shutil.copytree(source, work / item)
+            # Byte code can be written by tests running beside the copy, so it stays out
+            shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy2(source, work / item)
     index, message = locate(row, work)
@@ -541,13 +546,14 @@ def run_one(row):
         return row, outcome, message
     env = dict(os.environ, JOBS="1")
     name = test.removeprefix("unit-")
+    settings = ["JOBS=1", "COVERAGE=0", f"SIM_OPT={MODEL_OPT.get(test, '-O1')}"]
     build = subprocess.run(
-        ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb", "JOBS=1", "COVERAGE=0"],
+        ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb"] + settings,
         capture_output=True, text=True, env=env, timeout=1800)
     if build.returncode != 0:
         return row, "build error", message
     result = subprocess.run(
-        ["make", "--no-print-directory", "-C", str(work), test, "JOBS=1", "COVERAGE=0"],
+        ["make", "--no-print-directory", "-C", str(work), test] + settings,
         capture_output=True, text=True, env=env, timeout=1800)
     return row, "killed" if result.returncode != 0 else "survived", message
 
@@ -592,8 +598,13 @@ def run(args):
 
     passed = listed = 0
     counts = {}
+    # Proofs and property checks take longest, so they start first. Results are
+    # still reported in table order.
+    first = sorted(range(len(active)),
+                   key=lambda index: not active[index]["test"].startswith(("prove-", "check-")))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, moved in pool.map(run_one, active):
+        futures = {index: pool.submit(run_one, active[index]) for index in first}
+        for row, verdict, moved in (futures[index].result() for index in range(len(active))):
             counts[verdict] = counts.get(verdict, 0) + 1
             note = f" ({moved})" if moved else ""
             if verdict in ("killed", "proved equivalent"):

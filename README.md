@@ -58,6 +58,8 @@ layout use OpenSTA and the OpenROAD flow with the ASAP7 platform.
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`.
+The last two need no simulation model, so `.ci/run` starts them first at low
+priority beside the others and prints their output after that of `make coverage`.
 
 ## Measured results
 
