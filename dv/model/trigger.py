@@ -72,7 +72,8 @@ def box_sum(values, top, bottom, left, right):
     rows, cols = values.shape
     height = top + bottom + 1
     width = left + right + 1
-    padded = np.pad(values.astype(np.int64), ((top, bottom), (left, right)))
+    padded = np.zeros((rows + top + bottom, cols + left + right), dtype=np.int64)
+    padded[top:top + rows, left:left + cols] = values
     integral = np.zeros((padded.shape[0] + 1, padded.shape[1] + 1), dtype=np.int64)
     integral[1:, 1:] = padded.cumsum(axis=0).cumsum(axis=1)
     return (integral[height:height + rows, width:width + cols]
@@ -87,7 +88,9 @@ def local_maximum(values, half):
     eta = np.arange(-half, rows + half)[:, None]
     phi = np.arange(-half, cols + half)[None, :]
     key = -(eta * cols + phi)
-    key = key + np.pad(values.astype(np.int64), half) * KEY_SCALE
+    padded = np.zeros((rows + 2 * half, cols + 2 * half), dtype=np.int64)
+    padded[half:half + rows, half:half + cols] = values
+    key = key + padded * KEY_SCALE
     centre = key[half:half + rows, half:half + cols]
     result = np.ones((rows, cols), dtype=bool)
     for d_eta in range(-half, half + 1):
