@@ -97,6 +97,7 @@ DBK_UTIL_dbk_tower_stream    = 20
 DBK_UTIL_dbk_tower_cal_layer = 20
 DBK_UTIL_dbk_tower_cal_bank  = 30
 DBK_UTIL_dbk_jet_tile        = 30
+DBK_UTIL_dbk_egamma_maxima   = 30
 
 # A lane receiver writes its frame buffer straight from an input register, and
 # the one-corner register-file model asks a hold time that the fast corner only
@@ -130,7 +131,7 @@ DBK_PIN_ARGS_dbk_spy           = -exclude left:* -exclude right:*
 
 # Small blocks on a pipeline boundary have more port bits than a die sized by
 # their cells can hold on one layer per edge, so they take the same pin layers.
-DBK_DENSE_PINS := dbk_link_select dbk_top_glue
+DBK_DENSE_PINS := dbk_link_select dbk_top_glue dbk_egamma_maxima dbk_jet_seed_flag
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_H_$(block) = M4 M6))
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_V_$(block) = M5 M7))
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PIN_ARGS_$(block) = -min_distance 1 -min_distance_in_tracks))
