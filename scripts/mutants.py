@@ -79,6 +79,8 @@ PROOFS = {
            "wrapper": "strict.sv"},
     "27": {"top": "dbk_spy", "files": ["rtl/spy/spy.f"], "defines": SMALL,
            "wrapper": "strict.sv"},
+    "63": {"top": "dbk_jet_seed", "files": ["rtl/pileup/pileup.f", "rtl/jet/jet.f"],
+           "defines": SMALL, "wrapper": "strict.sv"},
     # The copies differ by a rotation of the frame slots, so a miter of its own
     # relates them instead of matching registers
     "5": {"miter": "lane_rx_rotation.sv", "module": "dbk_lane_rx",
