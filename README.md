@@ -110,6 +110,14 @@ layout document. The others are listed under known issues.
 | `dbk_sorter`, jet instance | 626 | 1646.9 / 1966.8 ps | 79.1 / 51.7 ps | `make pnr-dbk_sorter_jet` |
 | `dbk_sorter`, cluster instance | 6,858 | 870.6 / 1623.8 ps | 42.3 / 31.2 ps | `make pnr-dbk_sorter_eg` |
 | `dbk_lane_rx` (one lane receiver with its register-file macro) | 4,108 | 1381.1 / 1846.3 ps | 50.6 / 16.6 ps | `make pnr-dbk_lane_rx` |
+| `dbk_tower_cal_port` (request and response of the calibration table) | 1,458 | 1715.2 / 1998.7 ps | 68.4 / 35.8 ps | `make pnr-dbk_tower_cal_port` |
+| `dbk_tower_cal_ctrl` (calibration control pipeline) | 1,110 | 1925.6 / 2091.2 ps | 37.5 / 27.0 ps | `make pnr-dbk_tower_cal_ctrl` |
+| `dbk_link_select` (link or playback select) | 2,612 | 1001.1 / 1384.6 ps | 135.0 / 102.4 ps | `make pnr-dbk_link_select` |
+| `dbk_link_rx_regs` (link registers) | 2,491 | 1721.7 / 1996.2 ps | 70.7 / 36.7 ps | `make pnr-dbk_link_rx_regs` |
+| `dbk_jet_seed_flag` (jet seed flags) | 4,907 | 1829.8 / 2043.8 ps | 65.8 / 57.5 ps | `make pnr-dbk_jet_seed_flag` |
+| `dbk_jet_tile` (jet tile select) | 1,344 | 1892.2 / 2061.3 ps | 72.5 / 60.5 ps | `make pnr-dbk_jet_tile` |
+| `dbk_jet_cand` (pile-up subtraction and jet candidates) | 643 | 1585.9 / 1629.0 ps | 60.9 / 56.0 ps | `make pnr-dbk_jet_cand` |
+| `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 55.9 / 30.1 ps | `make pnr-dbk_jet_batch` |
 
 The synthesized small-build netlist of an earlier RTL (before the clock gates),
 started from X in Icarus, left reset with every control output known
@@ -125,7 +133,7 @@ data corruption, hang or missing feature.
 
 ## Known issues
 
-- `make pnr` fails, so the block is not released. `dbk_ctrl`, both sorters, `dbk_tower_cal_layer` and `dbk_lane_rx` have complete layouts of modules that are unchanged up to the current RTL. `dbk_spy` did not route in three attempts: the third, with its RAMs on the die edges, cleared the global routing overflow, but the detailed router was stopped by the kernel at 9.4 GB at half its first pass. The routers of `dbk_pileup`, `dbk_tower_stream` and `dbk_jet_sum` were stopped by the kernel at 4.5 to 6.8 GB when the shared machine ran out of memory, after clean global routing with positive slack. `dbk_readout`, `dbk_esums`, `dbk_out_fmt` (changed since its clean layout) and the new sub-blocks have no complete layout. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
+- `make pnr` fails, so the block is not released. 13 of the 35 blocks have complete layouts of the current RTL (the table above). `dbk_spy` did not route in three attempts: the third, with its RAMs on the die edges, cleared the global routing overflow, but the detailed router was stopped by the kernel at 9.4 GB at half its first pass, and it needs the machine to itself. The second attempts at `dbk_pileup` and `dbk_out_fmt` (changed since its clean layout) reached the detailed router after clean global routing with positive slack and were stopped from outside, to leave the machine to CI. `dbk_top_glue` kept one router violation through 21 passes. `dbk_tower_stream` and `dbk_jet_sum` were stopped by the kernel in the router earlier, and `dbk_readout`, `dbk_esums` and the other 14 sub-blocks have no complete layout. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
 - The `make synth` figures are of the RTL before two moves without a change of logic (the e/gamma row blocks into `dbk_egamma`, the calibration table's request and response registers into `dbk_tower_cal_port`), which were not synthesized again at the default build.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,400,608 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
