@@ -16,15 +16,12 @@ TOP_F      := rtl/dbk_top.f
 # and make test and make coverage share it. The start-up code (coverage
 # point tables of up to 40,000 lines in one function) is compiled without
 # optimization, because gcc spends over 20 minutes on one such file at -O1.
-# SIM_OPT=-O0 builds a model in about half the time, and the mutant copies use
-# it for the unit tests that run for seconds.
 COVERAGE   ?= 1
-SIM_OPT    ?= -O1
 MODEL_JOBS ?= $(if $(filter 1,$(JOBS)),1,2)
 COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique \
-              -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
+              -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
               --output-split 20000 $(COV_FLAGS)
 RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -57,9 +54,15 @@ UNIT_MODELS := $(foreach test,$(UNIT_TESTS),$(BUILD)/unit/$(test)/Vtb)
 $(foreach test,$(UNIT_TESTS),$(eval MODEL_unit-$(test) := $(BUILD)/unit/$(test)/Vtb))
 $(foreach test,$(UNIT_TESTS),$(eval COVERAGE_DATA_unit-$(test) := $(BUILD)/unit/$(test)/coverage.dat))
 
+# Most unit tests run for a few seconds, so their models are built without
+# optimization, which halves the build. The tests listed here run long enough
+# for -O1 to pay for itself.
+UNIT_OPTIMIZED := link_rx tower_cal tower_cal_regs
+unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),,-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
+
 $(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(UNIT_SOURCES) $(RTL_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D) && rm -f $@
-	$(VERILATOR) $(SIM_FLAGS) -j $(MODEL_JOBS) -f $(COMMON_F) -f $< \
+	$(VERILATOR) $(SIM_FLAGS) $(call unit_opt,$*) -j $(MODEL_JOBS) -f $(COMMON_F) -f $< \
 	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 

@@ -30,10 +30,6 @@ TOTAL = 30
 MAX_WAIVERS = 2
 SEED_TEXT = "dubreka-cjt mutant draw"
 COPY_ITEMS = ("rtl", "dv", "scripts", "Makefile")
-# Unit models of the copies are compiled at -O1, or at -O0 for the tests whose
-# model builds faster by more than the test then runs slower. The level changes
-# no test outcome.
-MODEL_OPT = {"unit-ctrl": "-O0", "unit-readout": "-O0", "unit-spy": "-O0"}
 
 # ----------------------------------------------------------------------------
 # Units, their RTL folders and the test that must catch their faults
@@ -548,7 +544,7 @@ def run_one(row):
         return row, outcome, message
     env = dict(os.environ, JOBS="1")
     name = test.removeprefix("unit-")
-    settings = ["JOBS=1", "COVERAGE=0", f"SIM_OPT={MODEL_OPT.get(test, '-O1')}"]
+    settings = ["JOBS=1", "COVERAGE=0"]
     build = subprocess.run(
         ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb"] + settings,
         capture_output=True, text=True, env=env, timeout=1800)
