@@ -78,8 +78,8 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test | `make lint`, `make elab`, `make test` (`sweep-top-*`) |
-| Coverage, at least 90% of RTL lines and branches | 96.8% of lines and 97.4% of branches; all 56 cover points of the test plan hit | `make coverage` |
-| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | 30 rows: 21 killed by tests or a property check, 7 proved equivalent, 2 waived as equivalent | `make mutants` |
+| Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.4% of branches; all 61 cover points of the test plan hit | `make coverage` |
+| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | 74 rows, at least three in every unit: 64 killed by tests or a property check, 8 proved equivalent, 2 waived as equivalent | `make mutants` |
 | CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 36016ba on a clean clone with an empty HOME passed in 61.3 minutes with 6 jobs on the eight-core machine, while layouts, a synthesis and the soak ran beside it (models 37 minutes, tests 10 minutes, mutants 11 minutes). On two cores reserved with `taskset`, with the rest of the machine loaded, the smaller suite of commit b0f74d5 (37 tests) passed in 89.6 minutes. Neither target is shown by these runs | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
@@ -90,7 +90,7 @@ tree synthesis and signed off in `make pnr`.
 
 | Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Make target |
 |---|---|---|---|---|---|
-| Default, synthesized bottom up and timed as one design | 2,400,608 | 62 | +992.4 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | `make synth` |
+| Default, synthesized bottom up and timed as one design | 2,405,889 | 62 | +992.4 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | `make synth` |
 | Small, synthesized bottom up and timed as one design | 585,669 | 27 | +1099.8 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | `make synth-small` |
 
 Layout (`make pnr`) goes block by block at the small build (4 x 8 core, 7 x 7
@@ -134,14 +134,16 @@ data corruption, hang or missing feature.
 ## Known issues
 
 - `make pnr` fails, so the block is not released. 13 of the 35 blocks have complete layouts of the current RTL (the table above). `dbk_spy` did not route in three attempts: the third, with its RAMs on the die edges, cleared the global routing overflow, but the detailed router was stopped by the kernel at 9.4 GB at half its first pass, and it needs the machine to itself. The second attempts at `dbk_pileup` and `dbk_out_fmt` (changed since its clean layout) reached the detailed router after clean global routing with positive slack and were stopped from outside, to leave the machine to CI. `dbk_top_glue` kept one router violation through 21 passes. `dbk_tower_stream` and `dbk_jet_sum` were stopped by the kernel in the router earlier, and `dbk_readout`, `dbk_esums` and the other 14 sub-blocks have no complete layout. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
-- The `make synth` figures are of the RTL before two moves without a change of logic (the e/gamma row blocks into `dbk_egamma`, the calibration table's request and response registers into `dbk_tower_cal_port`), which were not synthesized again at the default build.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
-- The default build is 2,400,608 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
+- The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - Both gate-level checks ran at zero delay without SDF, on the small-build netlist of an earlier RTL without clock gates. `make gate-top` needs 7.4 GB for its Verilator build. `make gate-ctrl` was not run again. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (40 and 32 steps), and that every access ends is checked only in simulation. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table; the clock-gate model has a proof of its own (`doc/formal.rst`).
-- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module.
+- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 42, 45, 47, 55, 59, 61, 62 and 72 to 74 are first stopped by an assertion of the design; for rows 42 and 72 to 74 a run without that stop showed the testbench check failing too, and for the others it was not shown. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - CI time was not measured on an idle machine. The current suite took 61.3 minutes with 6 jobs on the loaded eight-core machine, against a target of 30, and it was not timed on two cores. The last two-core run, of a suite with 9 fewer top-level tests and without the 11-minute proof of mutant row 5, took 89.6 minutes, so the current suite is likely above the 90-minute target on two cores. The models and mutant copies now compile through ccache, which saved about 30% of a mutant's model build in one measurement.
 - Toggle coverage is not collected.
+- The reference model leaves out about 100 cycles around a copy of the physics registers, but not a lane that keeps verifying its lock across a copy of LOCK_GOOD, where the specification lets the crossings in flight see either value. `top-relock_verify` therefore writes LOCK_GOOD after the lanes have locked. In that test a HUNT of 9 cycles on lanes 1 and 4 is shorter than a status read, so only lane 6 shows HUNT in LANE_STATUS, and each long HUNT or VERIFY span held exactly one whole status read; slower reads would fail the test rather than pass it unchecked. It ran at seed 1 only.
+- `top-esums_clamp` reaches the smallest Ex and the largest Ey that the coefficients and unsaturated towers allow (-1,046,528 and 1,046,017 before the clamp), but the largest Ex and the smallest Ey only to about 228,900 and -228,900, because a third coefficient table would need another stop and restart of the run.
+- When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. The input spy words of a lane with a marker error are not compared, because the specification gives the recorded words for a CRC error only. Playback across a core reset, a capture over rows written by APB, a CRC-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. PRDATA on writes is checked by the testbench in `top-prdata` and `top-playback_reset`, and by the reference model on refused reads only.
 - In the corner test, the late lane's alignment-error count is checked against a range of about five crossings, because the specification gives no delay from a crossing's read to the counter register. Its relock crossing assumes that the receiver finds no false marker in the three word windows after the lock drop, which has a small data-dependent chance. Its crossing-number and unlock counts, and the crossing-number count of lane 13, are checked as at least one.
 - The halo cover points rebuild the tower array from the row-group stream and assume that row k of row group g is array row 4g + k, which was not checked against the towers sent.
