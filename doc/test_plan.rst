@@ -68,9 +68,7 @@ of each point named in the first column of the tables below from the merged
 coverage data, and fails when a point is missing or was never hit.
 
 The last column names a test in which the point was hit in the last measured
-run. "Not run" marks a point whose covering test (in parentheses) was not part
-of that run, and "no test yet" marks a point that no test exercises yet. The
-spy capture and playback points wait for the control and spy scenarios.
+run.
 
 3.1 Data path
 -------------
@@ -103,26 +101,26 @@ The cover points of the trigger path and the readout are listed below.
    ``cp_sums_tower_saturated``  Sum flags set by a saturated tower while the   dbk_cov_data    top-small
                                 scalar sum is in range
    ``cp_sums_ht_saturated``     HT flagged as saturated                        dbk_cov_data    top-small
-   ``cp_sums_ex_high``          Ex clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums
-   ``cp_sums_ex_low``           Ex clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums
-   ``cp_sums_ey_high``          Ey clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums
-   ``cp_sums_ey_low``           Ey clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums
+   ``cp_sums_ex_high``          Ex clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, top-esums_clamp
+   ``cp_sums_ex_low``           Ex clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, top-esums_clamp
+   ``cp_sums_ey_high``          Ey clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, top-esums_clamp
+   ``cp_sums_ey_low``           Ey clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, top-esums_clamp
    ``cp_lane_disabled``         A crossing with a disabled lane                dbk_cov_data    top-corners
    ``cp_lane_unlocked``         A crossing failed by an unlocked lane          dbk_cov_data    top-small
    ``cp_lane_align``            A crossing failed by an alignment error        dbk_cov_data    top-corners
    ``cp_lane_bcn``              A crossing failed by a crossing-number error   dbk_cov_data    top-small
-   ``cp_lane_marker``           A crossing failed by a marker error            dbk_cov_data    not run (top-lanes)
-   ``cp_lane_crc``              A crossing failed by a CRC error               dbk_cov_data    not run (top-lanes)
-   ``cp_lane_crc_relock``       A lane that lost lock after a CRC error in a   dbk_cov_data    not run (top-lanes)
+   ``cp_lane_marker``           A crossing failed by a marker error            dbk_cov_data    top-lanes          
+   ``cp_lane_crc``              A crossing failed by a CRC error               dbk_cov_data    top-lanes          
+   ``cp_lane_crc_relock``       A lane that lost lock after a CRC error in a   dbk_cov_data    top-lanes          
                                 run locks again while RUNNING
-   ``cp_lane_verify_hunt``      A lane receiver sent from VERIFY back to HUNT  dbk_cov_lane    unit-link_rx, not run
-                                by a bad frame                                                 (top-relock_verify)
+   ``cp_lane_verify_hunt``      A lane receiver sent from VERIFY back to HUNT  dbk_cov_lane    unit-link_rx,
+                                by a bad frame                                                 top-relock_verify  
    ``cp_window_wrap``           A readout window read across the 512-row wrap  dbk_cov_data    top-corners
                                 of the latency buffer
-   ``cp_derand_full_drop``      An accept dropped because no derandomizer      dbk_cov_data    not run (top-derand_full)
+   ``cp_derand_full_drop``      An accept dropped because no derandomizer      dbk_cov_data    top-derand_full          
                                 slot was free
-   ``cp_busy_set``              ``busy_o`` asserted                            dbk_cov_data    not run (top-derand_full)
-   ``cp_busy_clear``            ``busy_o`` released after the sink recovered   dbk_cov_data    not run (top-derand_full)
+   ``cp_busy_set``              ``busy_o`` asserted                            dbk_cov_data    top-derand_full          
+   ``cp_busy_clear``            ``busy_o`` released after the sink recovered   dbk_cov_data    top-derand_full          
    ===========================  =============================================  ==============  ================
 
 3.2 Control, timing and spies
@@ -144,7 +142,7 @@ reset, except for the core-reset cause itself.
    ``cp_copy_idle``                 Physics copy at an orbit boundary in IDLE     dbk_cov_ctrl    top-small
    ``cp_copy_starting``             Physics copy at the first boundary in         dbk_cov_ctrl    top-small
                                     STARTING
-   ``cp_accept_orbit_ecr``          Accept, orbit marker and event-counter reset  dbk_cov_ctrl    not run (top-timing)
+   ``cp_accept_orbit_ecr``          Accept, orbit marker and event-counter reset  dbk_cov_ctrl    top-timing          
                                     taken in one crossing of a run
    ``cp_pslverr_unmapped``          PSLVERR for a read of an unlisted address     dbk_cov_ctrl    top-small
    ``cp_pslverr_read_only``         PSLVERR for a write to a read-only register   dbk_cov_ctrl    top-small
@@ -156,29 +154,29 @@ reset, except for the core-reset cause itself.
    ``cp_pslverr_stop``              PSLVERR for STOP outside RUNNING              dbk_cov_ctrl    top-small
    ``cp_pslverr_in_window``         PSLVERR for an input spy window access while  dbk_cov_ctrl    top-small
                                     the spy is armed or playback is on
-   ``cp_pslverr_out_window``        PSLVERR for an output spy window access       dbk_cov_ctrl    no test yet
+   ``cp_pslverr_out_window``        PSLVERR for an output spy window access       dbk_cov_ctrl    top-spy
                                     while the output spy is armed
-   ``cp_pslverr_arm_in_playback``   PSLVERR for arming the input spy during       dbk_cov_ctrl    no test yet
+   ``cp_pslverr_arm_in_playback``   PSLVERR for arming the input spy during       dbk_cov_ctrl    top-playback
                                     playback
    ``cp_pslverr_playback_armed``    PSLVERR for enabling playback while the       dbk_cov_ctrl    top-small
                                     input spy is armed
-   ``cp_pslverr_core_reset``        PSLVERR for an access while the core is in    dbk_cov_ctrl    not run (top-resets)
+   ``cp_pslverr_core_reset``        PSLVERR for an access while the core is in    dbk_cov_ctrl    top-resets
                                     reset
    ``cp_spy_in_command``            Input spy triggered by SPY_CONTROL            dbk_cov_ctrl    top-small
-   ``cp_spy_in_accept``             Input spy triggered by an accept              dbk_cov_ctrl    no test yet
-   ``cp_spy_in_lane_failure``       Input spy triggered by a lane failure         dbk_cov_ctrl    no test yet
-   ``cp_spy_in_bcn``                Input spy triggered by its crossing number    dbk_cov_ctrl    no test yet
+   ``cp_spy_in_accept``             Input spy triggered by an accept              dbk_cov_ctrl    top-spy
+   ``cp_spy_in_lane_failure``       Input spy triggered by a lane failure         dbk_cov_ctrl    top-spy
+   ``cp_spy_in_bcn``                Input spy triggered by its crossing number    dbk_cov_ctrl    top-spy
    ``cp_spy_in_stopped``            Input spy stopped after its post-trigger      dbk_cov_ctrl    top-small
                                     crossings
-   ``cp_spy_out_command``           Output spy triggered by SPY_CONTROL           dbk_cov_ctrl    no test yet
-   ``cp_spy_out_accept``            Output spy triggered by an accept             dbk_cov_ctrl    no test yet
-   ``cp_spy_out_lane_failure``      Output spy triggered by a lane failure        dbk_cov_ctrl    no test yet
-   ``cp_spy_out_bcn``               Output spy triggered by its crossing number   dbk_cov_ctrl    no test yet
-   ``cp_spy_out_stopped``           Output spy stopped after its post-trigger     dbk_cov_ctrl    no test yet
+   ``cp_spy_out_command``           Output spy triggered by SPY_CONTROL           dbk_cov_ctrl    top-spy
+   ``cp_spy_out_accept``            Output spy triggered by an accept             dbk_cov_ctrl    top-spy
+   ``cp_spy_out_lane_failure``      Output spy triggered by a lane failure        dbk_cov_ctrl    top-spy
+   ``cp_spy_out_bcn``               Output spy triggered by its crossing number   dbk_cov_ctrl    top-spy
+   ``cp_spy_out_stopped``           Output spy stopped after its post-trigger     dbk_cov_ctrl    top-spy
                                     crossings
-   ``cp_playback_start``            Playback started                              dbk_cov_ctrl    no test yet
-   ``cp_playback_bcn``              Played crossing number taken from lane 0      dbk_cov_ctrl    no test yet
-   ``cp_playback_stop``             Playback stopped                              dbk_cov_ctrl    no test yet
+   ``cp_playback_start``            Playback started                              dbk_cov_ctrl    top-playback
+   ``cp_playback_bcn``              Played crossing number taken from lane 0      dbk_cov_ctrl    top-playback
+   ``cp_playback_stop``             Playback stopped                              dbk_cov_ctrl    top-playback
    ===============================  ============================================  ==============  ================
 
 4. Top-Level Corner Scenario
@@ -349,16 +347,16 @@ are reported.
 ==========
 
 The figures below were measured in one run of ``.ci/run`` on a clean clone of
-commit 36016ba with ``SEED=1``, with the make target named in the first column.
+commit 9a029e9 with ``SEED=1``, with the make target named in the first column.
 
 .. table:: Measured results
 
    ===================  ==================================================================
    Target               Result
    ===================  ==================================================================
-   make test            46 passed, 0 failed, no known failure
-   make coverage        96.8 % of RTL lines (2,377 of 2,455), 97.4 % of branches (759 of
-                        779), 56 of 56 cover points hit
+   make test            49 passed, 0 failed, no known failure
+   make coverage        96.9 % of RTL lines (2,379 of 2,455), 97.4 % of branches (759 of
+                        779), 61 of 61 cover points hit
    ===================  ==================================================================
 
 8. Open Items
