@@ -119,11 +119,12 @@ layout document. The others are listed under known issues.
 | `dbk_jet_cand` (pile-up subtraction and jet candidates) | 643 | 1585.9 / 1629.0 ps | 60.9 / 56.0 ps | `make pnr-dbk_jet_cand` |
 | `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 55.9 / 30.1 ps | `make pnr-dbk_jet_batch` |
 
-The synthesized small-build netlist of an earlier RTL (before the clock gates),
-started from X in Icarus, left reset with every control output known
+The synthesized small-build netlist of the current RTL, with its 390 clock
+gates, started from X in Icarus, left reset with every control output known
 (`make gate-reset`), and it passed the small top-level test against the
 reference model with every frame, readout event and APB transfer equal
-(`make gate-top`, seeds 1 and 2, zero delay). Neither was run again.
+(`make gate-top`, seed 1, zero delay). The routed `dbk_ctrl` netlist passed the
+control unit test (`make gate-ctrl`).
 
 ## Release
 
@@ -136,7 +137,7 @@ data corruption, hang or missing feature.
 - `make pnr` fails, so the block is not released. 13 of the 35 blocks have complete layouts of the current RTL (the table above). `dbk_spy` did not route in three attempts: the third, with its RAMs on the die edges, cleared the global routing overflow, but the detailed router was stopped by the kernel at 9.4 GB at half its first pass, and it needs the machine to itself. The second attempts at `dbk_pileup` and `dbk_out_fmt` (changed since its clean layout) reached the detailed router after clean global routing with positive slack and were stopped from outside, to leave the machine to CI. `dbk_top_glue` kept one router violation through 21 passes. `dbk_tower_stream` and `dbk_jet_sum` were stopped by the kernel in the router earlier, and `dbk_readout`, `dbk_esums` and the other 14 sub-blocks have no complete layout. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
-- Both gate-level checks ran at zero delay without SDF, on the small-build netlist of an earlier RTL without clock gates. `make gate-top` needs 7.4 GB for its Verilator build. `make gate-ctrl` was not run again. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
+- The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (40 and 32 steps), and that every access ends is checked only in simulation. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table; the clock-gate model has a proof of its own (`doc/formal.rst`).
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 42, 45, 47, 55, 59, 61, 62 and 72 to 74 are first stopped by an assertion of the design; for rows 42 and 72 to 74 a run without that stop showed the testbench check failing too, and for the others it was not shown. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - CI time was not measured on an idle machine. The current suite took 61.3 minutes with 6 jobs on the loaded eight-core machine, against a target of 30, and it was not timed on two cores. The last two-core run, of a suite with 9 fewer top-level tests and without the 11-minute proof of mutant row 5, took 89.6 minutes, so the current suite is likely above the 90-minute target on two cores. The models and mutant copies now compile through ccache, which saved about 30% of a mutant's model build in one measurement.
