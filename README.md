@@ -80,7 +80,7 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test | `make lint`, `make elab`, `make test` (`sweep-top-*`) |
 | Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.4% of branches; all 61 cover points of the test plan hit | `make coverage` |
 | Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | 74 rows, at least three in every unit: 64 killed by tests or a property check, 8 proved equivalent, 2 waived as equivalent | `make mutants` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 36016ba on a clean clone with an empty HOME passed in 61.3 minutes with 6 jobs on the eight-core machine, while layouts, a synthesis and the soak ran beside it (models 37 minutes, tests 10 minutes, mutants 11 minutes). On two cores reserved with `taskset`, with the rest of the machine loaded, the smaller suite of commit b0f74d5 (37 tests) passed in 89.6 minutes. Neither target is shown by these runs | `.ci/run` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 9a029e9 on a clean clone with an empty HOME, alone on the eight-core machine, passed in 38.8 minutes with 298.5 minutes of processor time. The next commit builds the models of the short unit tests without optimization, and `.ci/run` of it with 4 jobs on four cores, beside a synthesis, passed in 52.7 minutes with 208.3 minutes of processor time. Two cores were not timed; that processor time alone puts a two-core run at 104 minutes or more. Neither target is met | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 `syn/README.rst`. `make synth` passes when setup slack is at least 556 ps at the
@@ -140,7 +140,7 @@ data corruption, hang or missing feature.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (40 and 32 steps), and that every access ends is checked only in simulation. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table; the clock-gate model has a proof of its own (`doc/formal.rst`).
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 42, 45, 47, 55, 59, 61, 62 and 72 to 74 are first stopped by an assertion of the design; for rows 42 and 72 to 74 a run without that stop showed the testbench check failing too, and for the others it was not shown. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
-- CI time was not measured on an idle machine. The current suite took 61.3 minutes with 6 jobs on the loaded eight-core machine, against a target of 30, and it was not timed on two cores. The last two-core run, of a suite with 9 fewer top-level tests and without the 11-minute proof of mutant row 5, took 89.6 minutes, so the current suite is likely above the 90-minute target on two cores. The models and mutant copies now compile through ccache, which saved about 30% of a mutant's model build in one measurement.
+- CI misses both time targets: 38.8 minutes on eight idle cores (target 30), and on two cores at least 104 minutes from its 208.3 minutes of processor time (target 90), close to the 120 minutes after which a run does not land. Most of that time is model builds: every mutant row builds a whole unit model, and Verilator's output shifts when one line changes, so ccache finds about half of the files. `make formal` and `make mutants` run beside the other steps at low priority, which helps only where cores are idle.
 - Toggle coverage is not collected.
 - The reference model leaves out about 100 cycles around a copy of the physics registers, but not a lane that keeps verifying its lock across a copy of LOCK_GOOD, where the specification lets the crossings in flight see either value. `top-relock_verify` therefore writes LOCK_GOOD after the lanes have locked. In that test a HUNT of 9 cycles on lanes 1 and 4 is shorter than a status read, so only lane 6 shows HUNT in LANE_STATUS, and each long HUNT or VERIFY span held exactly one whole status read; slower reads would fail the test rather than pass it unchecked. It ran at seed 1 only.
 - `top-esums_clamp` reaches the smallest Ex and the largest Ey that the coefficients and unsaturated towers allow (-1,046,528 and 1,046,017 before the clamp), but the largest Ex and the smallest Ey only to about 228,900 and -228,900, because a third coefficient table would need another stop and restart of the run.
