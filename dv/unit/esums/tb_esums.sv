@@ -444,14 +444,29 @@ module tb_esums;
   end
 
   // One crossing every nine cycles, rows first and jets jet_delay cycles later
+  // Jets, start cycles and expected sums of one crossing of towers
+  task automatic enqueue_sums(input rows_item_t rows, input int unsigned start,
+                              input bit large_jets);
+    rows_item_t rows_item;
+    jets_item_t jets_item;
+    expect_t    item;
+    rows_item = rows;
+    for (int k = 0; k < NUM_JET_TILES; k++) jets_item.jets[k] = random_jet(large_jets);
+    rows_item.start = start;
+    jets_item.start = rows_item.start + jet_delay;
+    item.sums       = reference(rows_item.em, rows_item.had, jets_item.jets);
+    item.due_cycle  = jets_item.start + CORE_GROUPS - 1 + SUMS_LATENCY;
+    expect_queue.push_back(item);
+    row_queue.push_back(rows_item);
+    jet_queue.push_back(jets_item);
+  endtask
+
   task automatic enqueue_crossings(input int count, input tower_mode_e mode, input bit sat_inject,
                                    input bit large_jets);
     int unsigned start;
     start = cycle + 4;
     for (int x = 0; x < count; x++) begin
       rows_item_t rows_item;
-      jets_item_t jets_item;
-      expect_t    item;
       for (int r = 0; r < ETA; r++) begin
         for (int p = 0; p < PHI; p++) begin
           rows_item.em[r][p]  = random_layer(mode);
@@ -466,14 +481,7 @@ module tb_esums;
         if ($urandom_range(0, 1) == 0) rows_item.em[r][p] = TOWER_MAX;
         else rows_item.had[r][p] = TOWER_MAX;
       end
-      for (int k = 0; k < NUM_JET_TILES; k++) jets_item.jets[k] = random_jet(large_jets);
-      rows_item.start = start + CROSSING_CYCLES * x;
-      jets_item.start = rows_item.start + jet_delay;
-      item.sums       = reference(rows_item.em, rows_item.had, jets_item.jets);
-      item.due_cycle  = jets_item.start + CORE_GROUPS - 1 + SUMS_LATENCY;
-      expect_queue.push_back(item);
-      row_queue.push_back(rows_item);
-      jet_queue.push_back(jets_item);
+      enqueue_sums(rows_item, start + CROSSING_CYCLES * x, large_jets);
     end
   endtask
 
@@ -496,18 +504,9 @@ module tb_esums;
 
   task automatic run_towers(input int em[ETA][PHI], input int had[ETA][PHI]);
     rows_item_t rows_item;
-    jets_item_t jets_item;
-    expect_t    item;
     rows_item.em  = em;
     rows_item.had = had;
-    for (int k = 0; k < NUM_JET_TILES; k++) jets_item.jets[k] = random_jet(1'b0);
-    rows_item.start = cycle + 4;
-    jets_item.start = rows_item.start + jet_delay;
-    item.sums       = reference(rows_item.em, rows_item.had, jets_item.jets);
-    item.due_cycle  = jets_item.start + CORE_GROUPS - 1 + SUMS_LATENCY;
-    expect_queue.push_back(item);
-    row_queue.push_back(rows_item);
-    jet_queue.push_back(jets_item);
+    enqueue_sums(rows_item, cycle + 4, 1'b0);
     wait_for_sums();
   endtask
 
