@@ -121,20 +121,16 @@ export PLACE_DENSITY     = $(or $(DBK_DENSITY_$(DBK_BLOCK)),0.60)
 # ----------------------------------------------------------------------------
 # Pins
 # ----------------------------------------------------------------------------
-# The 5,506 ports of dbk_tower_stream are placed on two layers per edge and on
-# every track, so the die can stay near the size its cells need.
-DBK_PINS_H_dbk_tower_stream    = M4 M6
-DBK_PINS_V_dbk_tower_stream    = M5 M7
-DBK_PIN_ARGS_dbk_tower_stream  = -min_distance 1 -min_distance_in_tracks
-
-DBK_PIN_ARGS_dbk_spy           = -exclude left:* -exclude right:*
-
-# Small blocks on a pipeline boundary have more port bits than a die sized by
-# their cells can hold on one layer per edge, so they take the same pin layers.
-DBK_DENSE_PINS := dbk_link_select dbk_top_glue dbk_egamma_maxima dbk_jet_seed_flag
+# Blocks on a pipeline boundary have more port bits than a die sized by their
+# cells can hold on one layer per edge (5,506 for dbk_tower_stream), so their
+# pins are placed on two layers per edge and on every track.
+DBK_DENSE_PINS := dbk_tower_stream dbk_link_select dbk_top_glue dbk_egamma_maxima \
+                  dbk_jet_seed_flag
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_H_$(block) = M4 M6))
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_V_$(block) = M5 M7))
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PIN_ARGS_$(block) = -min_distance 1 -min_distance_in_tracks))
+
+DBK_PIN_ARGS_dbk_spy = -exclude left:* -exclude right:*
 
 ifneq ($(DBK_PINS_H_$(DBK_BLOCK)),)
 export IO_PLACER_H     = $(DBK_PINS_H_$(DBK_BLOCK))
