@@ -125,6 +125,11 @@ DBK_MARGIN_dbk_top_glue       = 4
 # estimated parasitics and the routed path came out 0.2 ps short without one.
 DBK_HOLD_MARGIN_dbk_lane_rx = 20
 
+# The latency buffer and derandomizer macros take their write data from the
+# record ports through hold buffers alone. After routing, the longer clock wires
+# to the macros took 18.5 ps from the hold slack that repair had left at zero.
+DBK_HOLD_MARGIN_dbk_readout = 40
+
 ifneq ($(DBK_HOLD_MARGIN_$(DBK_BLOCK)),)
 export HOLD_SLACK_MARGIN = $(DBK_HOLD_MARGIN_$(DBK_BLOCK))
 endif
