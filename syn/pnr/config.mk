@@ -174,6 +174,13 @@ $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_H_$(block) = M4 M6))
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_V_$(block) = M5 M7))
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PIN_ARGS_$(block) = -min_distance 1 -min_distance_in_tracks))
 
+# The clock tree gives clk_i a rule of double spacing, which a pin on every
+# track breaks against its two neighbours (dbk_egamma_sums kept both violations
+# through 64 router passes). These blocks place clk_i alone in the middle of
+# the bottom edge. The dense blocks laid out before keep their pin placement.
+DBK_CLOCK_PIN_BLOCKS := dbk_egamma_maxima dbk_egamma_sums
+$(foreach block,$(DBK_CLOCK_PIN_BLOCKS),$(eval DBK_PIN_TCL_$(block) = $(DBK_REPO)/syn/pnr/clock_pin.tcl))
+
 DBK_PIN_ARGS_dbk_spy     = -exclude left:* -exclude right:*
 
 # The left edge of the readout core is the back of its first stack.
@@ -184,3 +191,6 @@ export IO_PLACER_H     = $(DBK_PINS_H_$(DBK_BLOCK))
 export IO_PLACER_V     = $(DBK_PINS_V_$(DBK_BLOCK))
 endif
 export PLACE_PINS_ARGS = $(DBK_PIN_ARGS_$(DBK_BLOCK))
+ifneq ($(DBK_PIN_TCL_$(DBK_BLOCK)),)
+export PRE_IO_PLACEMENT_TCL = $(DBK_PIN_TCL_$(DBK_BLOCK))
+endif
