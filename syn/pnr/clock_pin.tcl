@@ -3,8 +3,9 @@
 # ============================================================================
 
 # Clock tree synthesis gives the clock port net a rule of double spacing. With
-# ports on every track that pin breaks the rule against both neighbours, and no
-# routing can repair it, so the pin is given a stretch of edge of its own.
+# ports on every track that pin breaks the rule against its fixed neighbours,
+# which the router cleared late or not at all, so the pin is given a stretch of
+# edge of its own.
 set clock_port  clk_i
 set clock_layer M5
 set reserve_um  0.5
