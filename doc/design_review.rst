@@ -17,10 +17,9 @@ formal proof and by layout. Row C1 was found by a review of the calibration
 table on gated clocks, of the carry-save energy sums, of the common FIFO and of
 the unit timing constants of the top level, which found no other fault. Rows
 D1 to D5 were found by a later review of the RTL against the specification,
-with probes, and row V3 by a deeper bound of the bridge proof. The table gives its severity, the fix now
-in the design or the reason for none, and the make target that covers it. A
-finding marked "not yet covered" has no test or run yet and is also listed under
-known issues in the README.
+with probes, and row V3 by a deeper bound of the bridge proof. The table gives
+the severity of each finding, the fix now in the design or the reason for none,
+and the make target that covers it. Every finding has a covering test or run.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -45,7 +44,7 @@ known issues in the README.
      - High
      - A reset of one clock domain alone leaves the other half of the register bridge handshake in its old state, so the next access completes with stale data or an abandoned write runs later.
      - Both resets are synchronized into both domains and clear the handshake state on both sides.
-     - unit-ctrl, top-resets, top-ctrl_resets, make formal (bridge, bounded at 40 steps)
+     - unit-ctrl, top-resets, top-ctrl_resets, make formal (bridge, bounded at 43 steps)
    * - R4
      - High
      - One glitch on the crossing strobe shortens two crossing slots, drops a crossing and shifts the crossing counter.
@@ -60,17 +59,17 @@ known issues in the README.
      - High
      - A running top-16 register needs a five-level merge in one cycle, which fails either the clock or the throughput.
      - Feed-forward sorter. One pruned Batcher odd-even merge network sorts the batches of a crossing in turn, one per cycle, and a pipelined tree of bitonic top-K merges combines them. The tile index is part of the key, so the order is unique.
-     - unit-sorter, unit-sorter_small, make formal (sorter, bounded at 14 steps), latency check of every crossing in the top tests
+     - unit-sorter, unit-sorter_small, make formal (sorter, bounded at 14 steps), the latency check of every crossing in every top-* test
    * - R7
      - Medium
      - The latency table did not follow the stage rule, and the first output word moved from T0+27 to about T0+31.
      - Table rebuilt from the critical branches with the stage rule. Every crossing's latency is measured against 45.
-     - latency check of every crossing in the top tests (32 cycles at the default build)
+     - The latency check of every crossing in every top-* test (32 cycles at the default build, make top-smoke)
    * - R8
      - Medium
      - The cell estimate ignored the flip-flop and mux cost of every written bit in ASAP7.
      - Lane frame buffers moved to register-file macros. The estimate is to be replaced by synthesis figures.
-     - make synth, which shows the estimate exceeded (2,662,784 cells at the default build)
+     - make synth, which shows the estimate exceeded (2,405,889 cells at the default build)
    * - R9
      - Low
      - RECIP[1] = 65536 needs 17 bits, and the row sum can exceed 16 bits.
@@ -110,7 +109,7 @@ known issues in the README.
      - Medium
      - The energy used to sort and sum a saturated jet is undefined, so the jet can be sorted first or lost.
      - The finders substitute 0xFFFF after subtraction and before sorting. HT adds the subtracted value and sets its flag.
-     - unit-jet, unit-esums, top tests against the reference model
+     - unit-jet, unit-esums, every top-* test against the reference model
    * - V1
      - Medium
      - An APB reset that asserts after the request toggle of an issued access has reached the core half, but before the core half has sampled the request fields, clears those fields. The core half then runs a read of address 0 with no strobes, and an issued write is lost without an error.

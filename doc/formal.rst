@@ -43,7 +43,8 @@ model itself with ``multiclock on`` (k-induction, depth 8): registers on the
 gated clock, and a second register on the gated clock fed by the first, hold
 what twins on the clock with a load enable hold, for free data, enables and
 test enables. A latch open on the wrong phase, or an AND without the latch,
-fails it.
+fails it. This proof is not part of ``make formal`` and is run by hand with
+``sby -f clock_gate.sby`` in its folder, so CI does not run it.
 
 2. Proofs
 =========

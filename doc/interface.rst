@@ -637,7 +637,7 @@ PSLVERR is returned, and nothing is changed, for:
 
 1. an address that is not listed below;
 2. a write to a read-only register;
-3. a write to a physics register (sections 11.4 to 11.7) while the run state
+3. a write to a physics register (sections 11.4 to 11.6) while the run state
    is not IDLE;
 4. a write to ORBIT_LENGTH or STROBE_CONFIRM while the run state is not IDLE;
 5. a written value outside the range given for its field;

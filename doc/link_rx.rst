@@ -238,8 +238,9 @@ passed.
 
 * The read mask of section 4 is not part of the specification. It changes a
   status only for a lane more than four cycles ahead of skew 0.
-* The testbench runs only the default build (36 lanes). Reduced builds are
-  linted but not simulated.
+* The unit testbench runs only the default build (36 lanes). Reduced builds
+  of the unit are simulated only in the top-level tests of the small and swept
+  builds.
 * No lane is driven more than four cycles ahead of skew 0, so the read mask of
   section 4 is not exercised.
 * The 16-bit counters are checked at saturation only for LANE_UNLOCKED.

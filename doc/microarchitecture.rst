@@ -437,24 +437,23 @@ half-cleaner levels, and a node of two 8-entry lists has the 32 half-cleaner
 comparators only. ``make unit-sorter`` prints the levels, comparators and
 latency of every shape it tests.
 
-The cluster instance of the default build was synthesized and timed alone
-with the input and output budgets of the block constraints. The results are
-given in the table below.
+Both instances of the default build were synthesized in the whole build and
+timed alone with the input and output budgets of the block constraints. The
+results are given in the table below.
 
-.. table:: Cluster sorter synthesis, default build
+.. table:: Sorter synthesis, default build
 
-   ===================================  ===========  ============================================
-   Result                               Value        Measured by
-   ===================================  ===========  ============================================
-   Cells                                144,554      make synth-unit UNIT=dbk_sorter
-   Flip-flops                           14,608       make synth-unit UNIT=dbk_sorter
-   Worst setup slack, slow corner       875 ps       make synth-unit UNIT=dbk_sorter
-   Worst hold slack, fast corner        37 ps        make synth-unit UNIT=dbk_sorter
-   ===================================  ===========  ============================================
+   ==============================  =========  =========  ===============================
+   Result                          Cluster    Jet        Measured by
+   ==============================  =========  =========  ===============================
+   Cells                           144,852    59,178     make synth
+   Flip-flops                      14,608     5,762      make synth
+   Worst setup slack, slow corner  1410.3 ps  1437.5 ps  make synth-unit UNIT=dbk_sorter
+   Worst hold slack, fast corner   36.7 ps    36.7 ps    make synth-unit UNIT=dbk_sorter
+   ==============================  =========  =========  ===============================
 
-The worst setup path starts at ``in_batch_i`` with its 556 ps input budget and
-ends after the first two compare levels. The jet instance was not synthesized
-alone. Its keys are two bits shorter and its stages hold the same two levels.
+The worst setup paths start at the candidate inputs, with their 556 ps input
+budget, and run through the comparators of the batch network.
 
 7.4 Checks
 ----------
@@ -560,7 +559,7 @@ latch open while the clock is low and an AND otherwise).
    Request registered          1      Range decode only before the register
    Shadow word loaded          2      Gated clock edge of the word
    Response ready              3      PRDATA is the word before the write
-   Active copy loaded          --     Edge of the cycle of ``cfg_commit``; a shadow
+   Active copy loaded          --     Edge of the cycle of ``cfg_commit``. A shadow
                                       write on the same edge misses that commit
    ==========================  =====  ==================================================
 

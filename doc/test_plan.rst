@@ -16,12 +16,13 @@ crossing by crossing against the transaction-level reference model in
 ``dv/model``, which is written from the specification. Expected values never
 come from the design.
 
-Every simulation model is built once, with Verilator line, branch and user
-coverage, and ``make test`` and ``make coverage`` share these models. The
+The unit and top-level models are built once, with Verilator line, branch and
+user coverage, and ``make test`` and ``make coverage`` share these models. The
 build makes one model per unit test and two top-level models, the default
 build and the small build (CORE_ETA = 4, CORE_PHI = 8, JET_WINDOW = 7,
-NUM_OBJECTS = 8). The tests then run in parallel, ``JOBS`` at a time, longest
-first by the times of the previous run.
+NUM_OBJECTS = 8). The six models of the parameter sweep are built without
+coverage, because no report reads it. The tests then run in parallel, ``JOBS``
+at a time, longest first by the times of the previous run.
 
 2. Coverage Targets
 ===================
@@ -62,7 +63,8 @@ Every cover point is an SVA ``cover property`` in one of the cover modules
 are bound into ``dbk_top`` in both top-level models, in ``dbk_cov_lane``,
 which is bound into every lane receiver in both top-level models and in the
 link receive unit test, or in ``dbk_cov_sums``, which is bound into
-``dbk_esums`` in the top-level models and in the energy-sum unit tests.
+``dbk_esums`` in the top-level models and in the energy-sum unit test
+(``unit-esums``).
 ``make coverage`` reads the hit count
 of each point named in the first column of the tables below from the merged
 coverage data, and fails when a point is missing or was never hit.
@@ -341,7 +343,7 @@ crossings of each clamp direction from its own sums of the arrays it sends.
                                        below -32768 (from one LSB of the scalar sum
                                        past the edge to the smallest Ex and largest
                                        Ey sums that COS, SIN and unsaturated towers
-                                       allow) and exactly to 32767 and -32768; each
+                                       allow) and exactly to 32767 and -32768. Each
                                        direction on at least four crossings
    =========================  =======  ===============================================  =======================================
 
@@ -520,6 +522,13 @@ commit 656b869 with ``SEED=1``, with the make target named in the first column.
    make coverage        97.0 % of RTL lines (2,385 of 2,460), 97.5 % of branches (756 of
                         775), 61 of 61 cover points hit
    ===================  ==================================================================
+
+``make test`` now runs 53 targets (``make list-tests``). The four top-level
+tests added after that commit (``top-relock_lower``, ``top-phase_move_run``,
+``top-run_edge_accept`` and ``top-orbit_length_phase``) were not part of that
+run, and the figures above do not include them. The results of the three
+timing tests are given in section 6, and those of ``top-relock_lower`` in the
+Dubreka-CJT Top-Level Testbench, section 6.
 
 9. Open Items
 =============
