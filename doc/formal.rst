@@ -109,7 +109,8 @@ sequence up to the given number of steps from reset.
    ================  ===========  =================  ============================================
 
 Each proof uses the engine that finished it in the least processor time on
-the same depth and properties. The engines are listed below.
+the same depth and properties. The engines were compared by running ``sby`` by
+hand on each proof, outside ``make formal``, and are listed below.
 
 .. table:: Engines of the proofs
 
