@@ -537,10 +537,11 @@ describes.
 ---------------------
 
 The table holds a shadow and an active word (29 bits) per tower and layer, in
-banks of 32 towers (NUM_TOWERS / 32 banks, the last one partial). Its
-flip-flops have no load multiplexer: they are clocked through
-``dbk_clock_gate`` (ASAP7 ``ICGx1_ASAP7_75t_R`` under ``DBK_ASAP7_MACROS``, a
-latch open while the clock is low and an AND otherwise).
+banks of 32 towers (NUM_TOWERS / 32 banks rounded up, the last one partial
+when NUM_TOWERS is not a multiple of 32). Its flip-flops have no load
+multiplexer: they are clocked through ``dbk_clock_gate`` (ASAP7
+``ICGx1_ASAP7_75t_R`` under ``DBK_ASAP7_MACROS``, a latch open while the clock
+is low and an AND otherwise).
 
 * Shadow: one gate per word. A write reads the addressed word through the
   bank's read select, merges the byte lanes of PSTRB into it once per bank, and
