@@ -60,7 +60,7 @@ known issues in the README.
      - High
      - A running top-16 register needs a five-level merge in one cycle, which fails either the clock or the throughput.
      - Feed-forward sorter. One pruned Batcher odd-even merge network sorts the batches of a crossing in turn, one per cycle, and a pipelined tree of bitonic top-K merges combines them. The tile index is part of the key, so the order is unique.
-     - unit-sorter, unit-sorter_small, make formal (sorter, bounded at 14 steps), latency check of every crossing in the top tests
+     - unit-sorter, unit-sorter_small, unit-sorter_e12p20, unit-sorter_e8p24, make formal (sorter, bounded at 14 steps), latency check of every crossing in the top tests
    * - R7
      - Medium
      - The latency table did not follow the stage rule, and the first output word moved from T0+27 to about T0+31.

@@ -183,9 +183,10 @@ listed below.
    sorter        dbk_sorter_sva (bind)  sorter_list_per_crossing_a, sorter_leading_in_order_a
    ============  =====================  ==============================================================
 
-The bind modules are listed in the file lists of the ``ctrl``, ``sorter`` and
-``sorter_small`` unit tests, so they run in those tests only. The assertions
-in the RTL modules run in every test that contains the module.
+The bind modules are listed in the file lists of the ``ctrl``, ``sorter``,
+``sorter_small``, ``sorter_e12p20`` and ``sorter_e8p24`` unit tests, so they run
+in those tests only. The assertions in the RTL modules run in every test that
+contains the module.
 
 The limit of ``bridge_ready`` holds only for units that answer within three
 cycles and for ``pclk_i`` no faster than ``clk_i``. The reset tests of the

@@ -80,6 +80,9 @@ module tb_egamma;
   int objects_checked;
   int crossings_sent;
 
+  // Objects checked in the first and last core row and column
+  int edge_objects[4];
+
   function automatic void fail(input string message);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, message);
@@ -228,7 +231,13 @@ module tb_egamma;
           if (eg_batch[i] !== entry.batch[i]) begin
             fail($sformatf("element %0d got %h expected %h", i, eg_batch[i], entry.batch[i]));
           end
-          if (entry.batch[i].valid) objects_checked++;
+          if (entry.batch[i].valid) begin
+            objects_checked++;
+            if (entry.batch[i].eta == 0) edge_objects[0]++;
+            if (entry.batch[i].eta == OBJ_ETA_W'(CORE_ETA - 1)) edge_objects[1]++;
+            if (entry.batch[i].phi == 0) edge_objects[2]++;
+            if (entry.batch[i].phi == OBJ_PHI_W'(CORE_PHI - 1)) edge_objects[3]++;
+          end
         end
         batches_checked++;
       end
@@ -581,6 +590,7 @@ module tb_egamma;
     objects_checked   = 0;
     crossings_sent    = 0;
     reference_objects = 0;
+    edge_objects      = '{default: 0};
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     void'($urandom(seed));
     reset_config();
@@ -662,11 +672,15 @@ module tb_egamma;
 
     $display("crossings %0d, batches %0d, objects %0d, reference seeds %0d", crossings_sent,
              batches_checked, objects_checked, reference_objects);
+    $display("edge objects: first row %0d, last row %0d, first column %0d, last column %0d",
+             edge_objects[0], edge_objects[1], edge_objects[2], edge_objects[3]);
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
     end
-    if (batches_checked == 0 || objects_checked < crossings_sent / 4) begin
+    if (batches_checked == 0 || objects_checked < crossings_sent / 4
+        || edge_objects[0] == 0 || edge_objects[1] == 0 || edge_objects[2] == 0
+        || edge_objects[3] == 0) begin
       $display("TEST FAILED: too little checked");
       $fatal(1);
     end

@@ -2,7 +2,9 @@
 // tb_jet.sv : jet finder and pile-up estimator unit testbench
 // ============================================================================
 
-module tb_jet;
+module tb_jet #(
+    parameter int CROSSINGS = 40
+);
 
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
@@ -109,6 +111,9 @@ module tb_jet;
   longint          crossing_start;
   int              batch_latency        [CORE_GROUPS];
 
+  // Jets checked in the first and last core row and column
+  int              edge_jets            [          4];
+
   // Register state as software sees it
   int              jet_threshold_shadow;
   int              jet_threshold_active;
@@ -187,6 +192,12 @@ module tb_jet;
             errors++;
           end
           for (int t = 0; t < JET_BATCH; t++) begin
+            if (want.cands[t].obj.valid) begin
+              if (want.cands[t].obj.eta == 0) edge_jets[0]++;
+              if (want.cands[t].obj.eta == OBJ_ETA_W'(CORE_ETA - 1)) edge_jets[1]++;
+              if (want.cands[t].obj.phi == 0) edge_jets[2]++;
+              if (want.cands[t].obj.phi == OBJ_PHI_W'(CORE_PHI - 1)) edge_jets[3]++;
+            end
             if (jet_cands[t] !== want.cands[t]) begin
               $display("ERROR: crossing %0d batch %0d tile %0d: got %h, expected %h",
                        want.crossing, want.batch, t, jet_cands[t], want.cands[t]);
@@ -631,12 +642,13 @@ module tb_jet;
     batches_dropped = 0;
     cycle           = 0;
     for (int b = 0; b < CORE_GROUPS; b++) batch_latency[b] = -1;
+    edge_jets = '{default: 0};
     jet_threshold_shadow = JET_SEED_THRESHOLD_RESET;
     jet_threshold_active = JET_SEED_THRESHOLD_RESET;
     pu_threshold_shadow = PU_THRESHOLD_RESET;
     pu_threshold_active = PU_THRESHOLD_RESET;
     model = new();
-    if (!$value$plusargs("crossings=%d", crossings)) crossings = 40;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = CROSSINGS;
 
     rst_n      = 1'b0;
     cfg_commit = 1'b0;
@@ -692,6 +704,8 @@ module tb_jet;
              model.seeds, model.sat_jets, model.clamped_jets, model.zero_jets);
     $display("model rows: one below threshold %0d, none below %0d, largest sum %0d",
              model.rows_one_below, model.rows_none_below, model.rows_full_sum);
+    $display("edge jets: first row %0d, last row %0d, first column %0d, last column %0d",
+             edge_jets[0], edge_jets[1], edge_jets[2], edge_jets[3]);
     for (int b = 0; b < CORE_GROUPS; b++) begin
       $display("batch %0d latency from rows_first_i: %0d cycles", b, batch_latency[b]);
     end
@@ -708,8 +722,9 @@ module tb_jet;
     errors += model.errors;
     if (model.seeds == 0 || model.sat_jets == 0 || model.clamped_jets == 0
         || model.zero_jets == 0 || model.rows_one_below == 0 || model.rows_none_below == 0
-        || model.rows_full_sum == 0) begin
-      $display("ERROR: a directed feature was never exercised");
+        || model.rows_full_sum == 0 || edge_jets[0] == 0 || edge_jets[1] == 0
+        || edge_jets[2] == 0 || edge_jets[3] == 0) begin
+      $display("ERROR: a required case was never exercised");
       errors++;
     end
     if (batches_checked + batches_dropped != CORE_GROUPS * crossings_sent) begin

@@ -1,0 +1,5 @@
++define+DBK_CORE_ETA=12
++define+DBK_CORE_PHI=8
++define+DBK_JET_WINDOW=7
+-f dv/unit/esums/tb.f
+dv/unit/esums_e12p8/tb_esums_e12p8.sv

@@ -1,0 +1,10 @@
++define+DBK_CORE_ETA=12
++define+DBK_CORE_PHI=8
++define+DBK_JET_WINDOW=7
+-f rtl/pileup/pileup.f
+-f rtl/jet/jet.f
+dv/common/tb_reg_bus_if.sv
+dv/common/tb_bus_pkg.sv
+dv/unit/jet/jet_model_pkg.sv
+dv/unit/jet/tb_jet.sv
+dv/unit/jet_e12p8/tb_jet_e12p8.sv

@@ -1,0 +1,10 @@
++define+DBK_CORE_ETA=8
++define+DBK_CORE_PHI=12
++define+DBK_JET_WINDOW=9
+-f rtl/pileup/pileup.f
+-f rtl/jet/jet.f
+dv/common/tb_reg_bus_if.sv
+dv/common/tb_bus_pkg.sv
+dv/unit/jet/jet_model_pkg.sv
+dv/unit/jet/tb_jet.sv
+dv/unit/jet_e8p12/tb_jet_e8p12.sv

@@ -1,0 +1,7 @@
++define+DBK_CORE_ETA=12
++define+DBK_CORE_PHI=20
++define+DBK_NUM_OBJECTS=12
+-f rtl/sorter/sorter.f
+dv/unit/sorter/tb_sorter_shape.sv
+dv/unit/sorter_e12p20/tb_sorter_e12p20.sv
+dv/formal/dbk_sorter_sva.sv
