@@ -101,10 +101,10 @@ The cover points of the trigger path and the readout are listed below.
    ``cp_sums_tower_saturated``  Sum flags set by a saturated tower while the   dbk_cov_data    top-small
                                 scalar sum is in range
    ``cp_sums_ht_saturated``     HT flagged as saturated                        dbk_cov_data    top-small
-   ``cp_sums_ex_high``          Ex clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, top-esums_clamp
-   ``cp_sums_ex_low``           Ex clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, top-esums_clamp
-   ``cp_sums_ey_high``          Ey clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, top-esums_clamp
-   ``cp_sums_ey_low``           Ey clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, top-esums_clamp
+   ``cp_sums_ex_high``          Ex clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, unit-esums_e8p12, unit-esums_e12p8, top-esums_clamp
+   ``cp_sums_ex_low``           Ex clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, unit-esums_e8p12, unit-esums_e12p8, top-esums_clamp
+   ``cp_sums_ey_high``          Ey clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, unit-esums_e8p12, unit-esums_e12p8, top-esums_clamp
+   ``cp_sums_ey_low``           Ey clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, unit-esums_e8p12, unit-esums_e12p8, top-esums_clamp
    ``cp_lane_disabled``         A crossing with a disabled lane                dbk_cov_data    top-corners
    ``cp_lane_unlocked``         A crossing failed by an unlocked lane          dbk_cov_data    top-small
    ``cp_lane_align``            A crossing failed by an alignment error        dbk_cov_data    top-corners
@@ -505,7 +505,88 @@ value of that count during the read's APB transfer. The reference model makes
 the same check on every RO_STATUS read. The peaks of the count and of the reads
 are reported.
 
-8. Results
+8. Unit Tests at Other Build Sizes
+==================================
+
+The finders, the energy sums and the sorters are also tested as units at core
+sizes that no top-level model is built for. Each of these tests runs the
+testbench of its unit, with the reference of that testbench, in a model built
+with the defines below. A CORE_ETA of 8 or 12 gives two or
+three core row groups, so every crossing leaves the unit as two or three
+batches. A CORE_PHI of 12 gives jet batches of 3 tiles and cluster batches of
+12 tiles, which are not powers of two. Every test fails when its defines have
+not reached ``dbk_pkg``.
+
+.. table:: Finder and energy-sum tests at other build sizes
+
+   ========================  ========  ========  ======  ===========  ==============================
+   Make target               CORE_ETA  CORE_PHI  Window  NUM_OBJECTS  Reference
+   ========================  ========  ========  ======  ===========  ==============================
+   ``unit-egamma_e8p12``     8         12        9       16           Finder of ``tb_egamma``
+   ``unit-egamma_e12p8``     12        8         9       16           Finder of ``tb_egamma``
+   ``unit-jet_e8p12``        8         12        9       16           ``jet_model_pkg``
+   ``unit-jet_e12p8``        12        8         7       16           ``jet_model_pkg``
+   ``unit-esums_e8p12``      8         12        9       16           Sums of ``tb_esums``
+   ``unit-esums_e12p8``      12        8         7       16           Sums of ``tb_esums``
+   ========================  ========  ========  ======  ===========  ==============================
+
+The e/gamma and jet testbenches count the objects that they check in the first
+and last core row and in the first and last core column, at every build, and
+fail when any of the four counts is zero. The jet tests above send 200 random
+crossings in place of the 40 of the other jet tests (parameter ``CROSSINGS`` of
+``tb_jet``).
+
+The two sorter tests below run the jet and cluster shapes of their build
+together with other shapes of the same build sizes, among them the batches
+that a CORE_PHI of 12 or 28 gives. Each shape sorts 300 crossings against the
+reference sort of ``tb_sorter_shape`` and takes a reset in mid-traffic, and
+``dbk_sorter_sva`` is bound into every instance.
+
+.. table:: Sorter tests at other build sizes
+
+   ========================  ========  ========  ===========  ===================================================
+   Make target               CORE_ETA  CORE_PHI  NUM_OBJECTS  Shapes (batch x batches to outputs)
+   ========================  ========  ========  ===========  ===================================================
+   ``unit-sorter_e12p20``    12        20        12           5x3 to 12 and 20x3 to 12 (build), 5x3 to 16,
+                                                              20x3 to 8, 3x3 to 8, 12x3 to 16, 7x3 to 12,
+                                                              28x3 to 16
+   ``unit-sorter_e8p24``     8         24        16           6x2 to 16 and 24x2 to 16 (build), 6x2 to 8,
+                                                              24x2 to 12, 3x2 to 12, 12x2 to 8, 7x2 to 16,
+                                                              28x2 to 12
+   ========================  ========  ========  ===========  ===================================================
+
+Every test passed with ``SEED=1``, with the figures below. Each model was
+built alone by ``make build/unit/<test>/Vtb MODEL_JOBS=1`` at low priority on
+the shared machine beside layouts, with no compiler cache, and the run time is
+that of ``make unit-<test>``. The edge counts are the objects checked in the
+first row, last row, first column and last column of the core.
+
+.. table:: Results of the tests at other build sizes (SEED=1)
+
+   ========================  =========  =======  ======  ====================================================
+   Make target               Build (s)  Run (s)  Result  Checked
+   ========================  =========  =======  ======  ====================================================
+   ``unit-egamma_e8p12``     141        0.5      pass    443 crossings, 683 objects, edge counts 58, 67, 45, 44
+   ``unit-egamma_e12p8``     109        0.4      pass    443 crossings, 679 objects, edge counts 54, 41, 82, 59
+   ``unit-jet_e8p12``        47         1.5      pass    451 crossings, 901 batches, edge counts 57, 65, 39, 47
+   ``unit-jet_e12p8``        41         1.0      pass    451 crossings, 1,351 batches, edge counts 61, 58, 89,
+                                                         97
+   ``unit-esums_e8p12``      43         1.3      pass    1,399 sums, each clamp of Ex and Ey without a
+                                                         saturated tower at least 25 times
+   ``unit-esums_e12p8``      46         1.2      pass    1,398 sums, each clamp of Ex and Ey without a
+                                                         saturated tower at least 23 times
+   ``unit-sorter_e12p20``    108        2.4      pass    At least 298 lists of each of the eight shapes
+   ``unit-sorter_e8p24``     90         1.5      pass    At least 299 lists of each of the eight shapes
+   ========================  =========  =======  ======  ====================================================
+
+The eight models take 625 s of one core to build, so they add about five
+minutes to the model builds of ``make test`` on two cores. That figure is
+estimated from the builds above, because ``.ci/run`` was not timed with them.
+The changed e/gamma and jet testbenches were also run at the default and small
+builds (``unit-egamma``, ``unit-egamma_small``, ``unit-jet`` and
+``unit-jet_small``), and all four passed with edge counts of 11 or more.
+
+9. Results
 ==========
 
 The figures below were measured in one run of ``.ci/run`` on a clean clone of
@@ -521,8 +602,8 @@ commit 656b869 with ``SEED=1``, with the make target named in the first column.
                         775), 61 of 61 cover points hit
    ===================  ==================================================================
 
-9. Open Items
-=============
+10. Open Items
+==============
 
 The line coverage of ``dbk_esums`` is 76.9 %, because the carry-save function
 of ``dbk_esums_csa`` and the function that builds the field table of the
