@@ -80,13 +80,15 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame; 11 minutes of simulation and 8 minutes and 5.4 GB of model check | `make top-soak` |
 | Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
-| Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test | `make lint`, `make elab`, `make test` (`sweep-top-*`) |
-| Coverage, at least 90% of RTL lines and branches | 97.0% of lines and 97.5% of branches; all 61 cover points of the test plan hit | `make coverage` |
+| Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test. Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
+| Coverage, at least 90% of RTL lines and branches | 97.0% of lines and 97.5% of branches; all 61 cover points of the test plan hit (`.ci/run` of commit 656b869, before the four newest top-level tests and the unit tests at other build sizes) | `make coverage` |
 | Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, 1 waived as equivalent (row 10). Row 31 has since moved from its waiver to an equivalence proof of both sorters at the small build (5 s, against 116 s for its sorter model build). The whole table, then 74 rows with at least three in every unit, last ran at commit 541588a: 64 killed by tests or a property check, 8 proved equivalent, 2 waived, none surviving (50.6 minutes with 2 jobs beside a layout). After the readout, lane receiver and timing changes, their 24 rows (with five new hand rows for the changed logic, 79 rows in all) ran again one at a time: 20 killed and 4 proved equivalent, none surviving. The tower calibration rows and three lane receiver rows were not run again | `make mutants`, `make mutants-all` |
 | CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 656b869 on a clean clone with an empty HOME and nothing else running: on two cores (`taskset -c 0,1`, `JOBS=2`) passed in 53.8 minutes with 99.8 minutes of processor time and a peak of 4.3 GB (model builds 29.7 minutes, tests 7.7 minutes, then coverage, proofs and mutants); on eight cores passed in 19.4 minutes (model builds 12.0 minutes, tests 5.6 minutes). Later commits add four small-build top-level tests (each under a minute in a sequential run of the small tests) and a tower-array check to two others and take the bridge proof to 43 steps with another solver (about three more minutes of one core), and were not timed on two cores | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
-`syn/README.rst`. `make synth` passes when setup slack is at least 556 ps at the
+`syn/README.rst`. Both builds were synthesized at commit 9a029e9, before the
+later fixes to the readout, the lane receiver, the register bridge and the
+crossing-number wrap. `make synth` passes when setup slack is at least 556 ps at the
 slow corner, a fifth of the period left for wires, and positive at the fast
 corner. Hold slack is only reported there, because hold is closed after clock
 tree synthesis and signed off in `make pnr`.
@@ -152,7 +154,7 @@ data corruption, hang or missing feature.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
-- The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table; the clock-gate model has a proof of its own (`doc/formal.rst`).
+- The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate model has a proof of its own (`dv/unit/tower_cal_regs/formal/clock_gate.sby`), which is run by hand with sby and is not part of `make formal`.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 42, 45, 47, 55, 59, 61, 62 and 72 to 74 are first stopped by an assertion of the design. Rows 45 to 62 of them were run once with the assertions of the design off (`scripts/mutants.py run --no-design-asserts`), and rows 42 and 72 to 74 in an earlier run without that stop, and the test's own checks failed every copy. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
 - `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). The test checks every switch cycle that all four lanes share, so a receiver that took the new value at a different cycle on each lane could pass it, and lane 1 locked under the old value before the copy at every seed. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
@@ -161,7 +163,7 @@ data corruption, hang or missing feature.
 - When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error are compared as received, as for a CRC error, but no top-level test reads a marker-error lane back. Playback across a core reset, a capture over rows written by APB, a CRC-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. PRDATA on writes is checked by the testbench in `top-prdata` and `top-playback_reset`, and by the reference model on refused reads only.
 - The specification gives no delay from an APB write to its register, so `top-orbit_length_phase` accepts any crossing start inside the transfer as the first with the new ORBIT_LENGTH and cannot tell a change that acts one crossing late. `unit-ctrl` checks the exact crossing with the change landing at every cycle of a crossing. The corner test reads its lane counters hundreds of crossings after the last lane episode for the same reason.
-- Builds with CORE_ETA of 8 or 12, or with a CORE_PHI that gives sorter batches other than powers of two (12, 20, 24 or 28), are linted and elaborated but not simulated by any make target. Two review probes outside the repository ran such builds of the finders and sorters against an independent model without error.
+- Builds with CORE_ETA of 8 or 12 are simulated by unit tests of the e/gamma finder, the jet finder with pile-up and the energy sums (`unit-*_e8p12`, `unit-*_e12p8`), and sorter batches of 3, 5, 6, 7, 12, 20, 24 and 28 by `unit-sorter_e12p20` and `unit-sorter_e8p24`. No top-level model is built at these sizes, so the link receiver, tower stream, formatter and readout are not simulated there, and the finders and sums were not run at CORE_PHI 20, 24 or 28.
 - The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
