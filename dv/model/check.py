@@ -703,7 +703,8 @@ class Checker:
                       f"by it {readout.cut_at_reset}")
             print(f"apb        {timeline.apb_checked} transfers checked, "
                   f"{timeline.apb_unchecked} not predicted (spy window or run state unknown), "
-                  f"{len(timeline.apb_mismatches)} mismatches")
+                  f"{len(timeline.apb_mismatches)} mismatches, PRDATA of "
+                  f"{timeline.write_rdata_checked} writes checked")
             counters = self.counters
             print(f"registers  {counters.checked} reads of counters, BCN, ORBIT_COUNT, "
                   f"EVENT_COUNT and run state checked, {counters.skipped} skipped (run state undecided), "

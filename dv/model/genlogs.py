@@ -48,7 +48,7 @@ class Generator:
     def write(self, addr, data, err=0):
         setup = self.cycle
         self.cycle += APB_CYCLES
-        self.apb.append(f"{self.cycle} W {addr:05x} {data:08x} f {err} {setup}")
+        self.apb.append(f"{self.cycle} W {addr:05x} {data:08x} f {err} 00000000 {setup}")
         self.cycle += 2
 
     def read(self, addr, data):

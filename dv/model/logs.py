@@ -34,6 +34,7 @@ class Transfer:
     err: str
     setup: int
     line: int
+    rdata: int = None
 
 
 @dataclass
@@ -120,25 +121,40 @@ def read_links(path):
 
 
 def read_apb(path, default_window):
+    """A completed write carries the PRDATA seen with PREADY after its error field."""
     transfers = []
     for number, text in _lines(path):
         where = f"apb.log:{number}"
         tokens = text.split()
-        if len(tokens) not in (6, 7) or tokens[1] not in ("R", "W"):
+        if len(tokens) < 6 or tokens[1] not in ("R", "W"):
             raise LogError(f"{where}: cannot parse '{text}'")
         if tokens[5] not in ("0", "1", "A"):
             raise LogError(f"{where}: error field '{tokens[5]}' is not 0, 1 or A")
+        write = tokens[1] == "W"
+        fields = 7 if write and tokens[5] != "A" else 6
+        if len(tokens) not in (fields, fields + 1):
+            raise LogError(f"{where}: cannot parse '{text}'")
         cycle = _dec(tokens[0], where)
-        setup = _dec(tokens[6], where) if len(tokens) == 7 else max(0, cycle - default_window)
+        data = _hex(tokens[3], 8, where)
+        rdata = None
+        if fields == 7:
+            rdata = _hex(tokens[6], 8, where)
+        elif not write and tokens[5] != "A":
+            rdata = data
+        if len(tokens) == fields + 1:
+            setup = _dec(tokens[fields], where)
+        else:
+            setup = max(0, cycle - default_window)
         transfers.append(
             Transfer(cycle=cycle,
-                     write=tokens[1] == "W",
+                     write=write,
                      addr=_hex(tokens[2], 5, where),
-                     data=_hex(tokens[3], 8, where),
+                     data=data,
                      strb=_hex(tokens[4], 1, where),
                      err=tokens[5],
                      setup=min(setup, cycle),
-                     line=number))
+                     line=number,
+                     rdata=rdata))
     return transfers
 
 

@@ -544,7 +544,7 @@ def timing_logs(strobes, transfers, end):
 def test_timeline():
     def write(line, setup, cycle, addr, data):
         return Transfer(cycle=cycle, write=True, addr=addr, data=data, strb=0xF, err="0",
-                        setup=setup, line=line)
+                        setup=setup, line=line, rdata=0)
 
     # Crossing 30 is cut to four cycles by one strobe at phase 4, STROBE_CONFIRM 1
     strobes = [100 + 9 * i for i in range(31)] + [374 + 9 * i for i in range(40)]
@@ -699,6 +699,27 @@ def bump_drop_count(lines):
     return lines
 
 
+def write_line(lines, err):
+    return next(i for i, line in enumerate(lines) if line.split()[1:2] == ["W"]
+                and line.split()[5] == err)
+
+
+def write_read_data(lines):
+    """PRDATA of a refused write set to a value that a read of the register could give."""
+    index = write_line(lines, "1")
+    tokens = lines[index].split()
+    tokens[6] = "00000040"
+    lines[index] = " ".join(tokens)
+    return lines
+
+
+def drop_write_read_data(lines):
+    index = write_line(lines, "0")
+    tokens = lines[index].split()
+    lines[index] = " ".join(tokens[:6] + tokens[7:])
+    return lines
+
+
 def swap_tower_rows(lines):
     """Rows 5 and 6 of every array exchanged, as from a wrong row-group mapping."""
     phi = 16
@@ -763,7 +784,9 @@ def test_checker():
                   ("ro.log", flip_record, "flipped record bit"),
                   ("ro.log", drop_event, "lost event"),
                   ("ro.log", swap_events, "two events swapped"),
-                  ("ro.log", bump_drop_count, "wrong dropped count")]
+                  ("ro.log", bump_drop_count, "wrong dropped count"),
+                  ("apb.log", write_read_data, "PRDATA not 0 on a refused write"),
+                  ("apb.log", drop_write_read_data, "write without PRDATA")]
         for name, change, text in faults:
             rundir = os.path.join(work, text.replace(" ", "_"))
             shutil.copytree(base, rundir)

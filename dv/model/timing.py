@@ -104,6 +104,7 @@ class Timeline:
         self.apb_mismatches = []
         self.apb_checked = 0
         self.apb_unchecked = 0
+        self.write_rdata_checked = 0
         self.uncertain_accepts = []
         self.uncertain_states = []
         self.epochs = []
@@ -144,6 +145,7 @@ class Timeline:
     def run(self):
         self.make_epochs()
         transfers = sorted(self.logs.apb, key=lambda t: (t.cycle, t.line))
+        self.write_read_data(transfers)
         position = 0
         for epoch in self.epochs:
             while position < len(transfers) and transfers[position].cycle < epoch.release:
@@ -153,6 +155,18 @@ class Timeline:
         for transfer in transfers[position:]:
             self.reset_transfer(transfer)
         self.apply_exclusions()
+
+    def write_read_data(self, transfers):
+        """PRDATA is 0 on every completed write, refused or not, in any state."""
+        for transfer in transfers:
+            if not transfer.write or transfer.err == "A":
+                continue
+            self.write_rdata_checked += 1
+            if transfer.rdata is None:
+                self.apb_mismatches.append((transfer, "PRDATA of the write missing in apb.log"))
+            elif transfer.rdata != 0:
+                self.apb_mismatches.append(
+                    (transfer, f"read data 00000000 on a write, seen {transfer.rdata:08x}"))
 
     def reset_transfer(self, transfer):
         """An access while the core is in reset completes with PSLVERR."""

@@ -32,7 +32,8 @@ class tb_apb_master;
   task automatic access (input bit write, input logic [REG_ADDR_W-1:0] addr,
                          input logic [REG_DATA_W-1:0] wdata, input logic [3:0] strb,
                          output logic [REG_DATA_W-1:0] rdata, output bit err, output bit done);
-    int waited;
+    int    waited;
+    string line;
     waited = 0;
     done   = 0;
     err    = 0;
@@ -71,13 +72,14 @@ class tb_apb_master;
     done  = 1;
     transfers++;
     if (err !== 1'b0 && err !== 1'b1) fail("pslverr_o unknown");
-    if (log_setup) begin
-      $fdisplay(apb_fd, "%0d %s %05x %08x %01x %0d %0d", cycle_at($time), write ? "W" : "R", addr,
-                write ? wdata : rdata, write ? strb : 4'h0, err, setup_cycle);
+    if (write) begin
+      line = $sformatf("%0d W %05x %08x %01x %0d %08x", cycle_at($time), addr, wdata, strb, err,
+                       rdata);
     end else begin
-      $fdisplay(apb_fd, "%0d %s %05x %08x %01x %0d", cycle_at($time), write ? "W" : "R", addr,
-                write ? wdata : rdata, write ? strb : 4'h0, err);
+      line = $sformatf("%0d R %05x %08x 0 %0d", cycle_at($time), addr, rdata, err);
     end
+    if (log_setup) line = $sformatf("%s %0d", line, setup_cycle);
+    $fdisplay(apb_fd, "%s", line);
     idle();
   endtask
 
