@@ -101,10 +101,10 @@ The cover points of the trigger path and the readout are listed below.
    ``cp_sums_tower_saturated``  Sum flags set by a saturated tower while the   dbk_cov_data    top-small
                                 scalar sum is in range
    ``cp_sums_ht_saturated``     HT flagged as saturated                        dbk_cov_data    top-small
-   ``cp_sums_ex_high``          Ex clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, top-esums_clamp
-   ``cp_sums_ex_low``           Ex clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, top-esums_clamp
-   ``cp_sums_ey_high``          Ey clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, top-esums_clamp
-   ``cp_sums_ey_low``           Ey clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, top-esums_clamp
+   ``cp_sums_ex_high``          Ex clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, top-esums_clamp, top-esums_clamp_small
+   ``cp_sums_ex_low``           Ex clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, top-esums_clamp, top-esums_clamp_small
+   ``cp_sums_ey_high``          Ey clamped to 32767 with no saturated tower    dbk_cov_sums    unit-esums, top-esums_clamp, top-esums_clamp_small
+   ``cp_sums_ey_low``           Ey clamped to -32768 with no saturated tower   dbk_cov_sums    unit-esums, top-esums_clamp, top-esums_clamp_small
    ``cp_lane_disabled``         A crossing with a disabled lane                dbk_cov_data    top-corners
    ``cp_lane_unlocked``         A crossing failed by an unlocked lane          dbk_cov_data    top-small
    ``cp_lane_align``            A crossing failed by an alignment error        dbk_cov_data    top-corners
@@ -326,9 +326,9 @@ span that all its histories share. The reference model follows each lane with
 both values through the window and compares every output frame, because a
 copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing.
 
-The clamp of Ex and Ey to the 16-bit signed range has a directed test of its
-own, listed below. Its tower arrays hold no saturated tower, so every Ex and Ey
-flag it expects comes from the clamp alone, and the testbench counts the
+The clamp of Ex and Ey to the 16-bit signed range has directed tests of its
+own, listed below. Their tower arrays hold no saturated tower, so every Ex and
+Ey flag they expect comes from the clamp alone, and the testbench counts the
 crossings of each clamp direction from its own sums of the arrays it sends.
 
 .. table:: Directed data-path tests
@@ -339,10 +339,13 @@ crossings of each clamp direction from its own sums of the arrays it sends.
    ``top-esums_clamp``        default  Ex, Ey and their flags against its own sums on   ``cp_sums_ex_high``, ``cp_sums_ex_low``,
                                        held arrays that take each past +32767 and       ``cp_sums_ey_high``, ``cp_sums_ey_low``
                                        below -32768 (from one LSB of the scalar sum
-                                       past the edge to the smallest Ex and largest
-                                       Ey sums that COS, SIN and unsaturated towers
-                                       allow) and exactly to 32767 and -32768; each
-                                       direction on at least four crossings
+                                       past the edge to the largest and smallest Ex
+                                       and Ey sums that COS, SIN and unsaturated
+                                       towers allow) and exactly to 32767 and -32768;
+                                       each direction on at least four crossings, each
+                                       with its flag seen set
+   ``top-esums_clamp_small``  small    As ``top-esums_clamp`` with the two whole-core   As ``top-esums_clamp``
+                                       coefficient tables only
    =========================  =======  ===============================================  =======================================
 
 5. Spy, Playback and Register Scenarios
@@ -351,8 +354,9 @@ crossings of each clamp direction from its own sums of the arrays it sends.
 The spy and playback rules of the specification, and its rule for PRDATA on
 writes and refused reads, are checked by the top-level tests below. The
 reference model compares every spy word that it can predict, every played
-crossing and every output frame, and the testbench makes the checks named in
-the third column on its own.
+crossing and every output frame, and the PRDATA of every write and refused
+read in every top-level test. The testbench makes the checks named in the third
+column on its own.
 
 .. table:: Spy, playback and register tests
 
@@ -375,7 +379,11 @@ the third column on its own.
    ``top-spy_overwrite``      small    Marker nibbles in place of APB-written rows      ``cp_spy_in_command``
                                        after a whole ring and after six crossings
    ``top-spy_crc_lane``       small    The frame with the wrong CRC, its marker and     ``cp_spy_in_lane_failure``,
-                                       crossing number, in the trigger entry only       ``cp_lane_crc``
+                                       crossing number, in the trigger entry only,      ``cp_lane_crc``
+                                       and the lane counters
+   ``top-spy_marker_lane``    small    The frame with the wrong marker and CRC, its     ``cp_spy_in_lane_failure``,
+                                       crossing number, in the trigger entry only,      ``cp_lane_marker``
+                                       LANE_MARKER 1 and LANE_CRC 0
    ``top-spy_arming``         small    No trigger from accepts in IDLE, STARTING and    ``cp_spy_in_accept``,
                                        STOPPING, triggered bits cleared by arming       ``cp_spy_out_accept``
    ``top-prdata``             small    PRDATA 0 on writes to every address region and   ``cp_pslverr_unmapped``,

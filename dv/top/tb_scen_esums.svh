@@ -46,6 +46,11 @@ int              esums_ex_low_bits;
 int              esums_ey_high_bits;
 int              esums_ey_low_bits;
 int              esums_partial_past;
+int              esums_flags_seen      [4];
+longint          esums_ex_largest;
+longint          esums_ex_smallest;
+longint          esums_ey_largest;
+longint          esums_ey_smallest;
 
 // ----------------------------------------------------------------------------
 // COS and SIN tables
@@ -75,11 +80,11 @@ endfunction
 
 // Every column at the extremes of the coefficient range, so that the products
 // reach the largest magnitudes the specification allows (-2048 * 32 * 32704 and
-// 2047 * 32 * 32704)
-function automatic void esums_table_full();
+// 2047 * 32 * 32704 at the default build). The mirrored table swaps the signs.
+function automatic void esums_table_full(bit mirrored);
   for (int column = 0; column < CORE_PHI; column++) begin
-    esums_cos[column] = -2048;
-    esums_sin[column] = 2047;
+    esums_cos[column] = mirrored ? 2047 : -2048;
+    esums_sin[column] = mirrored ? -2048 : 2047;
   end
 endfunction
 
@@ -249,25 +254,27 @@ function automatic string esums_random_pattern();
   return "random";
 endfunction
 
-// The full table: the whole core at one level
+// The full tables: the whole core at one level. With COS -2048 and SIN 2047
+// a core total E gives Ex = -E and Ey = E - ceil(E / 2048), and the mirrored
+// table swaps the two.
 function automatic string esums_full_pattern(int index);
   corner_clear();
   case (index)
     0: begin
       corner_block(0, 0, ETA, PHI, RAW_W'(ESUMS_LAYER_MAX), RAW_W'(ESUMS_LAYER_MAX));
-      return "every tower 2044: Ex -1046528, Ey 1046017";
+      return "every tower 2044";
     end
     1: begin
       esums_fill(0, CORE_PHI, 32768);
-      return "Ex at the bottom edge, Ey 32752";
+      return "core total 32768, -E at the bottom edge";
     end
     2: begin
       esums_fill(0, CORE_PHI, 32784);
-      return "Ex -32784, Ey at the top edge";
+      return "core total 32784, the other sum at the top edge";
     end
     default: begin
       esums_fill(0, CORE_PHI, 32785);
-      return "Ex -32785, Ey 32768";
+      return "core total 32785, both sums past the range";
     end
   endcase
 endfunction
@@ -405,6 +412,10 @@ function automatic void esums_check_frames(int first);
     ex_seen    = sums_slot[15:0];
     ey_seen    = sums_slot[31:16];
     flags_seen = flags_slot[3:2];
+    if (esums_sent[i].ex_full > ESUMS_MAX && flags_seen[0]) esums_flags_seen[0]++;
+    if (esums_sent[i].ex_full < ESUMS_MIN && flags_seen[0]) esums_flags_seen[1]++;
+    if (esums_sent[i].ey_full > ESUMS_MAX && flags_seen[1]) esums_flags_seen[2]++;
+    if (esums_sent[i].ey_full < ESUMS_MIN && flags_seen[1]) esums_flags_seen[3]++;
     ex_want    = 16'(esums_clamp(esums_sent[i].ex_full));
     ey_want    = 16'(esums_clamp(esums_sent[i].ey_full));
     flags_want = {!esums_in_range(esums_sent[i].ey_full) || esums_sent[i].tower_sat,
@@ -425,7 +436,14 @@ endfunction
 
 // A clamp direction counts its crossings, and those whose unclamped low 16 bits
 // differ from the clamped value (a design without the clamp would show them)
-function automatic void esums_count();
+function automatic void esums_count(bit spread_table);
+  longint tower_energy;
+  longint top;
+  longint bottom;
+  esums_ex_largest  = ESUMS_MIN;
+  esums_ex_smallest = ESUMS_MAX;
+  esums_ey_largest  = ESUMS_MIN;
+  esums_ey_smallest = ESUMS_MAX;
   foreach (esums_sent[i]) begin
     longint ex;
     longint ey;
@@ -457,6 +475,10 @@ function automatic void esums_count();
     esums_ey_top_edge    += (ey == ESUMS_MAX);
     esums_ey_bottom_edge += (ey == ESUMS_MIN);
     esums_partial_past   += esums_sent[i].partial_past;
+    if (ex > esums_ex_largest) esums_ex_largest = ex;
+    if (ex < esums_ex_smallest) esums_ex_smallest = ex;
+    if (ey > esums_ey_largest) esums_ey_largest = ey;
+    if (ey < esums_ey_smallest) esums_ey_smallest = ey;
   end
   note($sformatf(
        "esums: %0d crossings; Ex above 32767 %0d (%0d with other low bits), below -32768 %0d (%0d)",
@@ -468,22 +490,41 @@ function automatic void esums_count();
        "esums: edges Ex 32767 %0d, Ex -32768 %0d, Ey 32767 %0d, Ey -32768 %0d; partial sums past the range with totals inside %0d",
        esums_ex_top_edge, esums_ex_bottom_edge, esums_ey_top_edge, esums_ey_bottom_edge,
        esums_partial_past));
-  esums_require("Ex above 32767", esums_ex_high, esums_ex_high_bits);
-  esums_require("Ex below -32768", esums_ex_low, esums_ex_low_bits);
-  esums_require("Ey above 32767", esums_ey_high, esums_ey_high_bits);
-  esums_require("Ey below -32768", esums_ey_low, esums_ey_low_bits);
+  note($sformatf(
+       "esums: clamp flags seen set on Ex above %0d, Ex below %0d, Ey above %0d, Ey below %0d crossings",
+       esums_flags_seen[0], esums_flags_seen[1], esums_flags_seen[2], esums_flags_seen[3]));
+  esums_require("Ex above 32767", esums_ex_high, esums_ex_high_bits, esums_flags_seen[0]);
+  esums_require("Ex below -32768", esums_ex_low, esums_ex_low_bits, esums_flags_seen[1]);
+  esums_require("Ey above 32767", esums_ey_high, esums_ey_high_bits, esums_flags_seen[2]);
+  esums_require("Ey below -32768", esums_ey_low, esums_ey_low_bits, esums_flags_seen[3]);
   if (esums_ex_top_edge == 0 || esums_ex_bottom_edge == 0 || esums_ey_top_edge == 0 ||
       esums_ey_bottom_edge == 0)
     fail("esums: an edge of the range was never hit exactly");
-  if (esums_partial_past == 0) fail("esums: no crossing with partial sums past the range");
+  if (spread_table && esums_partial_past == 0)
+    fail("esums: no crossing with partial sums past the range");
+
+  // Every core tower at 2044 under both full tables
+  tower_energy = longint'(CORE_ETA) * CORE_PHI * ESUMS_TOWER_MAX;
+  top          = (2047 * tower_energy) >>> TRIG_SHIFT;
+  bottom       = (-2048 * tower_energy) >>> TRIG_SHIFT;
+  note($sformatf("esums: Ex from %0d to %0d, Ey from %0d to %0d, extremes %0d and %0d",
+                 esums_ex_smallest, esums_ex_largest, esums_ey_smallest, esums_ey_largest, bottom,
+                 top));
+  if (esums_ex_largest != top || esums_ey_largest != top || esums_ex_smallest != bottom ||
+      esums_ey_smallest != bottom)
+    fail("esums: an extreme of Ex or Ey was not reached");
 endfunction
 
-function automatic void esums_require(string direction, int crossings, int with_bits);
+function automatic void esums_require(string direction, int crossings, int with_bits,
+                                      int flags_set);
   if (crossings < ESUMS_SEVERAL)
     fail($sformatf("esums: %s on %0d crossings, at least %0d required", direction, crossings,
                    ESUMS_SEVERAL));
   if (with_bits == 0)
     fail($sformatf("esums: %s never with unclamped low bits that differ from the clamp", direction));
+  if (flags_set != crossings)
+    fail($sformatf("esums: %s on %0d crossings, flag seen set on %0d", direction, crossings,
+                   flags_set));
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -496,33 +537,43 @@ function automatic void esums_check_lanes();
   end
 endfunction
 
-task automatic test_esums_clamp();
+// One run per COS and SIN table, each table written in IDLE
+task automatic esums_run(bit full_table);
   int first;
+  esums_write_table();
+  start_run();
+  check_lanes_locked();
+  first = esums_sent.size();
+  esums_drive(full_table);
+  wait_crossings(16);
+  esums_check_frames(first);
+  esums_check_lanes();
+  stop_run();
+endtask
+
+task automatic test_esums_clamp();
   if (CORE_PHI != 32 || CORE_ETA != 16) begin
     fail("esums_clamp scenario needs the default build");
     return;
   end
   phy.random_skews();
   esums_table_spread();
-  esums_write_table();
   start_crossings(64);
-  start_run();
-  check_lanes_locked();
-  esums_drive(0);
-  wait_crossings(16);
-  esums_check_frames(0);
-  esums_check_lanes();
+  esums_run(0);
+  esums_table_full(0);
+  esums_run(1);
+  esums_table_full(1);
+  esums_run(1);
+  esums_count(1);
+endtask
 
-  // The full table needs a new physics set, written in IDLE
-  stop_run();
-  esums_table_full();
-  esums_write_table();
-  start_run();
-  first = esums_sent.size();
-  esums_drive(1);
-  wait_crossings(16);
-  esums_check_frames(first);
-  esums_check_lanes();
-  esums_count();
-  stop_run();
+// The spread table needs 32 columns, so a small build runs the full tables only
+task automatic test_esums_clamp_small();
+  phy.random_skews();
+  start_crossings(64);
+  esums_table_full(0);
+  esums_run(1);
+  esums_table_full(1);
+  esums_run(1);
+  esums_count(0);
 endtask

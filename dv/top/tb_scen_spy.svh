@@ -11,7 +11,7 @@ function automatic bit spy_test_cycles(string name, output longint cycles);
   case (name)
     "spy_default", "playback_default": cycles = 400000;
     "playback_reset": cycles = 200000;
-    "spy_overwrite", "spy_crc_lane", "spy_arming": cycles = 100000;
+    "spy_overwrite", "spy_crc_lane", "spy_marker_lane", "spy_arming": cycles = 100000;
     "prdata": cycles = 60000;
     default: begin
       cycles = 0;
@@ -28,7 +28,8 @@ task automatic run_spy_test(string name, output bit handled);
     "playback_default": test_playback();
     "playback_reset":   test_playback_reset();
     "spy_overwrite":    test_spy_overwrite();
-    "spy_crc_lane":     test_spy_crc_lane();
+    "spy_crc_lane":     test_spy_lane_fault(0);
+    "spy_marker_lane":  test_spy_lane_fault(1);
     "spy_arming":       test_spy_arming();
     "prdata":           test_prdata();
     default:            handled = 0;
@@ -368,30 +369,37 @@ task automatic test_spy_overwrite();
 endtask
 
 // ----------------------------------------------------------------------------
-// Input spy words of a lane with a CRC error
+// Input spy words of a lane with a CRC or marker error
 // ----------------------------------------------------------------------------
-task automatic test_spy_crc_lane();
+// A marker bit error also breaks the CRC, because the CRC covers the marker
+// nibbles, so the lane status of that crossing is the marker error alone.
+task automatic test_spy_lane_fault(bit marker_fault);
   int          post;
   int          lane;
   int          lanes[$];
   int          trigger_entry;
-  int          bad_entries[$];
+  int          crc_entries[$];
+  int          marker_entries[$];
+  string       fault;
+  logic [11:0] marker;
   logic [31:0] status;
   frame_t      frame;
 
-  post = 6;
-  lane = NUM_LANES / 2;
+  post  = 6;
+  lane  = NUM_LANES / 2;
+  fault = marker_fault ? "marker" : "CRC";
   phy.random_skews();
   write_thresholds();
   write_trig(0);
   start_crossings(64);
   start_run();
 
-  // Lane-failure trigger from one payload bit error
+  // Lane-failure trigger from one bit error
   reg_write(IN_SPY_CONFIG_ADDR, 32'h0000_0002 | (32'(post) << 4));
   reg_write(SPY_CONTROL_ADDR, 32'(1) << SPY_IN_ARM_BIT);
   wait_crossings(24);
-  phy.crc_faults[lane] = 1;
+  if (marker_fault) phy.marker_faults[lane] = 1;
+  else phy.crc_faults[lane] = 1;
   wait_spy_stopped(1, 0, 60);
   reg_read(SPY_STATUS_ADDR, status);
   lanes = '{0, lane};
@@ -400,9 +408,13 @@ task automatic test_spy_crc_lane();
   // The trigger crossing is IN_POST crossings before the newest entry
   trigger_entry = (int'(status[19:16]) + IN_SPY_ENTRIES - 1 - post) % IN_SPY_ENTRIES;
   for (int entry = 0; entry < IN_SPY_ENTRIES; entry++) begin
-    frame = spy_frame(entry, lane);
-    if (frame_marker(frame) !== LINK_MARKER) begin
-      fail($sformatf("input spy entry %0d lane %0d: marker %03x", entry, lane, frame_marker(frame)));
+    frame  = spy_frame(entry, lane);
+    marker = frame_marker(frame);
+    if (marker !== LINK_MARKER) begin
+      marker_entries.push_back(entry);
+      if (!marker_fault || $countones(marker ^ LINK_MARKER) != 1) begin
+        fail($sformatf("input spy entry %0d lane %0d: marker %03x", entry, lane, marker));
+      end
     end
     if ({frame[3][WORD_W-1:NIBBLE_LSB], frame[4][WORD_W-1:NIBBLE_LSB]} !== entry_tag(entry)) begin
       fail($sformatf(
@@ -413,18 +425,35 @@ task automatic test_spy_crc_lane();
            entry_tag(entry)
            ));
     end
-    if (link_crc(frame) !== frame_crc_field(frame)) bad_entries.push_back(entry);
+    if (link_crc(frame) !== frame_crc_field(frame)) crc_entries.push_back(entry);
   end
-  note($sformatf("lane %0d: entries with a CRC error %p, trigger entry %0d", lane, bad_entries,
-                 trigger_entry));
-  if (bad_entries.size() != 1 || bad_entries[0] != trigger_entry) begin
+  note($sformatf("lane %0d: entries with a CRC error %p, with a marker error %p, trigger entry %0d",
+                 lane, crc_entries, marker_entries, trigger_entry));
+  if (crc_entries.size() != 1 || crc_entries[0] != trigger_entry) begin
     fail($sformatf(
          "lane %0d holds frames with a CRC error in entries %p, expected entry %0d only",
          lane,
-         bad_entries,
+         crc_entries,
          trigger_entry
          ));
   end
+  if (marker_fault && (marker_entries.size() != 1 || marker_entries[0] != trigger_entry)) begin
+    fail($sformatf(
+         "lane %0d holds frames with a marker error in entries %p, expected entry %0d only",
+         lane,
+         marker_entries,
+         trigger_entry
+         ));
+  end
+
+  // One failed crossing, counted under its own status
+  reg_expect(lane_reg(lane, LANE_STATUS_OFS), 32'd2);
+  reg_expect(lane_reg(lane, LANE_CRC_OFS), marker_fault ? 32'd0 : 32'd1);
+  reg_expect(lane_reg(lane, LANE_MARKER_OFS), marker_fault ? 32'd1 : 32'd0);
+  reg_expect(lane_reg(lane, LANE_BCN_OFS), 32'd0);
+  reg_expect(lane_reg(lane, LANE_ALIGN_OFS), 32'd0);
+  reg_expect(lane_reg(lane, LANE_UNLOCKED_OFS), 32'd0);
+  note($sformatf("lane %0d: one %s error read back from the input spy and counted", lane, fault));
   stop_run();
 endtask
 

@@ -320,7 +320,7 @@ module tb_top;
       "corners": max_cycles = 40000;
       "relock_verify": max_cycles = 30000;
       "relock_lower": max_cycles = 20000;
-      "esums_clamp": max_cycles = 30000;
+      "esums_clamp", "esums_clamp_small": max_cycles = 30000;
       default: begin
         if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
             !scenario.spy_test_cycles(test_name, max_cycles) &&
@@ -337,20 +337,21 @@ module tb_top;
 
     scenario.release_resets();
     case (test_name)
-      "smoke", "small": scenario.test_smoke();
-      "lanes":          scenario.test_lanes();
-      "bcn_offset":     scenario.test_bcn_offset();
-      "readout":        scenario.test_readout();
-      "soak":           scenario.test_soak(0, 100000);
-      "soak_dense":     scenario.test_soak(1, 4096);
-      "derand_full":    scenario.test_derand_full();
-      "timing":         scenario.test_timing();
-      "resets":         scenario.test_resets();
-      "accuracy":       scenario.test_accuracy();
-      "corners":        scenario.test_corners();
-      "relock_verify":  scenario.test_relock_verify();
-      "relock_lower":   scenario.test_relock_lower();
-      "esums_clamp":    scenario.test_esums_clamp();
+      "smoke", "small":    scenario.test_smoke();
+      "lanes":             scenario.test_lanes();
+      "bcn_offset":        scenario.test_bcn_offset();
+      "readout":           scenario.test_readout();
+      "soak":              scenario.test_soak(0, 100000);
+      "soak_dense":        scenario.test_soak(1, 4096);
+      "derand_full":       scenario.test_derand_full();
+      "timing":            scenario.test_timing();
+      "resets":            scenario.test_resets();
+      "accuracy":          scenario.test_accuracy();
+      "corners":           scenario.test_corners();
+      "relock_verify":     scenario.test_relock_verify();
+      "relock_lower":      scenario.test_relock_lower();
+      "esums_clamp":       scenario.test_esums_clamp();
+      "esums_clamp_small": scenario.test_esums_clamp_small();
       default: begin
         scenario.run_spy_test(test_name, handled);
         if (!handled) scenario.run_timing_move_test(test_name, handled);

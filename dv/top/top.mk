@@ -14,6 +14,7 @@ TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accur
                   ctrl_states ctrl_flywheel ctrl_resets spy playback corners
 TOP_TEST_NAMES += spy_default playback_default playback_reset spy_overwrite spy_crc_lane \
                   spy_arming prdata relock_verify relock_lower esums_clamp
+TOP_TEST_NAMES += spy_marker_lane esums_clamp_small
 TOP_TEST_NAMES += phase_move_run run_edge_accept orbit_length_phase
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
@@ -39,6 +40,8 @@ TOP_ARGS_playback   := +pclk_same
 TOP_CONFIG_playback_reset := small
 TOP_CONFIG_spy_overwrite  := small
 TOP_CONFIG_spy_crc_lane   := small
+TOP_CONFIG_spy_marker_lane := small
+TOP_CONFIG_esums_clamp_small := small
 TOP_CONFIG_spy_arming     := small
 TOP_CONFIG_prdata         := small
 TOP_CONFIG_relock_verify  := small
