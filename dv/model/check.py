@@ -341,7 +341,8 @@ class Checker:
             if crossing.alt_physics is not None and crossing.excluded is None:
                 groups.setdefault(crossing.alt_group, []).append(crossing)
         for boundary, members in sorted(groups.items()):
-            votes = [0, 0]
+            writes = len(members[0].alt_physics)
+            votes = [0] * (writes + 1)
             for crossing in members:
                 observed = seen.get(crossing.t0 + latency)
                 if observed is None:
@@ -353,19 +354,25 @@ class Checker:
                     if status != STATUS_GOOD:
                         failed |= 1 << lane
                     words.append(frame)
-                for choice, physics in enumerate((crossing.physics, crossing.alt_physics)):
+                for choice, physics in enumerate([crossing.physics] + crossing.alt_physics):
                     result = process_crossing(self.build, physics, words, failed)
                     if output_frame(result, crossing.data_bcn, crossing.data_orbit,
                                     failed) == observed:
                         votes[choice] += 1
-            included = votes[1] > votes[0]
-            self.met_notes.append(
-                f"physics write met the copy at cycle {boundary}: {len(members)} crossings, "
-                f"{votes[0]} match the write outside that copy and {votes[1]} inside, taken as "
-                f"{'inside' if included else 'outside'}")
-            if included:
+            taken = votes.index(max(votes))
+            if writes == 1:
+                self.met_notes.append(
+                    f"physics write met the copy at cycle {boundary}: {len(members)} crossings, "
+                    f"{votes[0]} match the write outside that copy and {votes[1]} inside, "
+                    f"taken as {'inside' if taken else 'outside'}")
+            else:
+                self.met_notes.append(
+                    f"{writes} physics writes met the copy at cycle {boundary}: "
+                    f"{len(members)} crossings, with the first 0 to {writes} of them inside that "
+                    f"copy {'/'.join(str(v) for v in votes)} match, taken with {taken} inside")
+            if taken:
                 for crossing in members:
-                    crossing.physics = crossing.alt_physics
+                    crossing.physics = crossing.alt_physics[taken - 1]
 
     def resolve_copies(self, crossings, aligned, seen, latency):
         """Pick, per lane forked by a copy of LOCK_GOOD or LOCK_BAD, the history its frames show.

@@ -570,6 +570,27 @@ def test_timeline():
            ([37, 38, 0], [37, 0, 1]))
 
 
+def test_writes_met_copy():
+    def write(line, setup, cycle, addr, data):
+        return Transfer(cycle=cycle, write=True, addr=addr, data=data, strb=0xF, err="0",
+                        setup=setup, line=line, rdata=0)
+
+    # COS[0] and then SIN[0] both span the copy of the first orbit boundary (cycle 118),
+    # and the next boundary (cycle 262) ends the alternatives
+    strobes = [100 + 9 * i for i in range(60)]
+    transfers = [write(1, 30, 60, 0x0000C, 16), write(2, 90, 120, 0x04000, 0x100),
+                 write(3, 100, 125, 0x04004, 0x200)]
+    timeline = Timeline(small_build(), timing_logs(strobes, transfers, 700))
+    timeline.run()
+    later = [c for c in timeline.epochs[0].crossings if c.alt_physics is not None]
+    choices = [[(int(a.trig[0, 0]), int(a.trig[0, 1])) for a in c.alt_physics] for c in later]
+    expect("two writes that meet one copy give the sets with the first and with both",
+           (len(later) > 0, choices[-1] if choices else None,
+            (int(later[-1].physics.trig[0, 0]), int(later[-1].physics.trig[0, 1]))
+            if later else None),
+           (True, [(0x100, 0), (0x100, 0x200)], (0, 0)))
+
+
 def test_close_accepts():
     build = small_build()
     physics = PhysicsSet(build)
@@ -826,6 +847,7 @@ def main():
     test_spy()
     test_spy_memory()
     test_timeline()
+    test_writes_met_copy()
     test_close_accepts()
     test_checker()
     for text in failures:

@@ -532,13 +532,18 @@ class Timeline:
     def write_met(self, boundary, high, kind, key):
         """A write met the copy at boundary: until the next copy, either set may be active.
 
+        Writes reach their registers in transfer order, so when several writes meet
+        one copy, the copy holds the first k of them for some k. Each write adds the
+        set with it and every earlier one to the alternatives of that copy.
         Crossings in flight until the write completed stay excluded. Later ones are
-        compared with whichever of the two sets matches them, the same for all.
+        compared with whichever of the sets matches them, the same for all.
         """
         regs = self.regs
         if self.alternative is not None and self.alternative[0] == boundary:
-            alternative = self.alternative[1]
+            alternatives = self.alternative[1]
+            alternative = alternatives[-1].copy()
         else:
+            alternatives = []
             alternative = regs.active.copy()
         if kind == "scalar":
             alternative.scalars[key] = regs.shadow.scalars[key]
@@ -546,7 +551,8 @@ class Timeline:
             alternative.cal[key] = regs.shadow.cal[key]
         else:
             alternative.trig[key] = regs.shadow.trig[key]
-        self.alternative = (boundary, alternative)
+        alternatives.append(alternative)
+        self.alternative = (boundary, alternatives)
         self.epoch.exclusions.append((boundary - INFLIGHT_CYCLES, high + CROSSING_CYCLES,
                                       RULE_WRITE_MET_SHORT))
         self.pending.append(("commit", None, RULE_WRITE_NEXT))
