@@ -590,6 +590,12 @@ def test_writes_met_copy():
             if later else None),
            (True, [(0x100, 0), (0x100, 0x200)], (0, 0)))
 
+    # With no later copy in the run, only the span of the write itself is excluded
+    timeline = Timeline(small_build(), timing_logs(strobes, transfers[1:2], 700))
+    timeline.run()
+    expect("a write that meets the last copy of a run excludes up to 9 cycles after it",
+           [(low, high) for low, high, _ in timeline.epochs[0].exclusions], [(18, 129)])
+
 
 def test_close_accepts():
     build = small_build()

@@ -319,8 +319,10 @@ class Timeline:
             self.transfer(transfers[position])
             position += 1
 
+        # A span that starts at a copy still to come has nothing to exclude
         for kind, low, reason in self.pending:
-            epoch.exclusions.append((low, epoch.stop, reason))
+            if low is not None:
+                epoch.exclusions.append((low, epoch.stop, reason))
         if epoch.stop_is_reset:
             epoch.exclusions.append((epoch.stop - INFLIGHT_CYCLES, epoch.stop,
                                      RULE_RESET))
