@@ -544,7 +544,7 @@ def timing_logs(strobes, transfers, end):
 def test_timeline():
     def write(line, setup, cycle, addr, data):
         return Transfer(cycle=cycle, write=True, addr=addr, data=data, strb=0xF, err="0",
-                        setup=setup, line=line)
+                        setup=setup, line=line, rdata=0)
 
     # Crossing 30 is cut to four cycles by one strobe at phase 4, STROBE_CONFIRM 1
     strobes = [100 + 9 * i for i in range(31)] + [374 + 9 * i for i in range(40)]
@@ -568,6 +568,33 @@ def test_timeline():
     expect("ORBIT_LENGTH 16 at BCN 38 wraps the crossing that first uses it",
            (nominal, [c.bcn for c in early.epochs[0].crossings[39:42]]),
            ([37, 38, 0], [37, 0, 1]))
+
+
+def test_writes_met_copy():
+    def write(line, setup, cycle, addr, data):
+        return Transfer(cycle=cycle, write=True, addr=addr, data=data, strb=0xF, err="0",
+                        setup=setup, line=line, rdata=0)
+
+    # COS[0] and then SIN[0] both span the copy of the first orbit boundary (cycle 118),
+    # and the next boundary (cycle 262) ends the alternatives
+    strobes = [100 + 9 * i for i in range(60)]
+    transfers = [write(1, 30, 60, 0x0000C, 16), write(2, 90, 120, 0x04000, 0x100),
+                 write(3, 100, 125, 0x04004, 0x200)]
+    timeline = Timeline(small_build(), timing_logs(strobes, transfers, 700))
+    timeline.run()
+    later = [c for c in timeline.epochs[0].crossings if c.alt_physics is not None]
+    choices = [[(int(a.trig[0, 0]), int(a.trig[0, 1])) for a in c.alt_physics] for c in later]
+    expect("two writes that meet one copy give the sets with the first and with both",
+           (len(later) > 0, choices[-1] if choices else None,
+            (int(later[-1].physics.trig[0, 0]), int(later[-1].physics.trig[0, 1]))
+            if later else None),
+           (True, [(0x100, 0), (0x100, 0x200)], (0, 0)))
+
+    # With no later copy in the run, only the span of the write itself is excluded
+    timeline = Timeline(small_build(), timing_logs(strobes, transfers[1:2], 700))
+    timeline.run()
+    expect("a write that meets the last copy of a run excludes up to 9 cycles after it",
+           [(low, high) for low, high, _ in timeline.epochs[0].exclusions], [(18, 129)])
 
 
 def test_close_accepts():
@@ -699,6 +726,27 @@ def bump_drop_count(lines):
     return lines
 
 
+def write_line(lines, err):
+    return next(i for i, line in enumerate(lines) if line.split()[1:2] == ["W"]
+                and line.split()[5] == err)
+
+
+def write_read_data(lines):
+    """PRDATA of a refused write set to a value that a read of the register could give."""
+    index = write_line(lines, "1")
+    tokens = lines[index].split()
+    tokens[6] = "00000040"
+    lines[index] = " ".join(tokens)
+    return lines
+
+
+def drop_write_read_data(lines):
+    index = write_line(lines, "0")
+    tokens = lines[index].split()
+    lines[index] = " ".join(tokens[:6] + tokens[7:])
+    return lines
+
+
 def swap_tower_rows(lines):
     """Rows 5 and 6 of every array exchanged, as from a wrong row-group mapping."""
     phi = 16
@@ -763,7 +811,9 @@ def test_checker():
                   ("ro.log", flip_record, "flipped record bit"),
                   ("ro.log", drop_event, "lost event"),
                   ("ro.log", swap_events, "two events swapped"),
-                  ("ro.log", bump_drop_count, "wrong dropped count")]
+                  ("ro.log", bump_drop_count, "wrong dropped count"),
+                  ("apb.log", write_read_data, "PRDATA not 0 on a refused write"),
+                  ("apb.log", drop_write_read_data, "write without PRDATA")]
         for name, change, text in faults:
             rundir = os.path.join(work, text.replace(" ", "_"))
             shutil.copytree(base, rundir)
@@ -803,6 +853,7 @@ def main():
     test_spy()
     test_spy_memory()
     test_timeline()
+    test_writes_met_copy()
     test_close_accepts()
     test_checker()
     for text in failures:

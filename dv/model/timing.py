@@ -104,6 +104,7 @@ class Timeline:
         self.apb_mismatches = []
         self.apb_checked = 0
         self.apb_unchecked = 0
+        self.write_rdata_checked = 0
         self.uncertain_accepts = []
         self.uncertain_states = []
         self.epochs = []
@@ -144,6 +145,7 @@ class Timeline:
     def run(self):
         self.make_epochs()
         transfers = sorted(self.logs.apb, key=lambda t: (t.cycle, t.line))
+        self.write_read_data(transfers)
         position = 0
         for epoch in self.epochs:
             while position < len(transfers) and transfers[position].cycle < epoch.release:
@@ -153,6 +155,18 @@ class Timeline:
         for transfer in transfers[position:]:
             self.reset_transfer(transfer)
         self.apply_exclusions()
+
+    def write_read_data(self, transfers):
+        """PRDATA is 0 on every completed write, refused or not, in any state."""
+        for transfer in transfers:
+            if not transfer.write or transfer.err == "A":
+                continue
+            self.write_rdata_checked += 1
+            if transfer.rdata is None:
+                self.apb_mismatches.append((transfer, "PRDATA of the write missing in apb.log"))
+            elif transfer.rdata != 0:
+                self.apb_mismatches.append(
+                    (transfer, f"read data 00000000 on a write, seen {transfer.rdata:08x}"))
 
     def reset_transfer(self, transfer):
         """An access while the core is in reset completes with PSLVERR."""
@@ -305,8 +319,10 @@ class Timeline:
             self.transfer(transfers[position])
             position += 1
 
+        # A span that starts at a copy still to come has nothing to exclude
         for kind, low, reason in self.pending:
-            epoch.exclusions.append((low, epoch.stop, reason))
+            if low is not None:
+                epoch.exclusions.append((low, epoch.stop, reason))
         if epoch.stop_is_reset:
             epoch.exclusions.append((epoch.stop - INFLIGHT_CYCLES, epoch.stop,
                                      RULE_RESET))
@@ -518,13 +534,18 @@ class Timeline:
     def write_met(self, boundary, high, kind, key):
         """A write met the copy at boundary: until the next copy, either set may be active.
 
+        Writes reach their registers in transfer order, so when several writes meet
+        one copy, the copy holds the first k of them for some k. Each write adds the
+        set with it and every earlier one to the alternatives of that copy.
         Crossings in flight until the write completed stay excluded. Later ones are
-        compared with whichever of the two sets matches them, the same for all.
+        compared with whichever of the sets matches them, the same for all.
         """
         regs = self.regs
         if self.alternative is not None and self.alternative[0] == boundary:
-            alternative = self.alternative[1]
+            alternatives = self.alternative[1]
+            alternative = alternatives[-1].copy()
         else:
+            alternatives = []
             alternative = regs.active.copy()
         if kind == "scalar":
             alternative.scalars[key] = regs.shadow.scalars[key]
@@ -532,7 +553,8 @@ class Timeline:
             alternative.cal[key] = regs.shadow.cal[key]
         else:
             alternative.trig[key] = regs.shadow.trig[key]
-        self.alternative = (boundary, alternative)
+        alternatives.append(alternative)
+        self.alternative = (boundary, alternatives)
         self.epoch.exclusions.append((boundary - INFLIGHT_CYCLES, high + CROSSING_CYCLES,
                                       RULE_WRITE_MET_SHORT))
         self.pending.append(("commit", None, RULE_WRITE_NEXT))
