@@ -158,10 +158,9 @@ data corruption, hang or missing feature.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 42, 45, 47, 55, 59, 61, 62 and 72 to 74 are first stopped by an assertion of the design. Rows 45 to 62 of them were run once with the assertions of the design off (`scripts/mutants.py run --no-design-asserts`), and rows 42 and 72 to 74 in an earlier run without that stop, and the test's own checks failed every copy. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
 - `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). The test checks every switch cycle that all four lanes share, so a receiver that took the new value at a different cycle on each lane could pass it, and lane 1 locked under the old value before the copy at every seed. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
-- `top-esums_clamp` reaches the smallest Ex and the largest Ey that the coefficients and unsaturated towers allow (-1,046,528 and 1,046,017 before the clamp), but the largest Ex and the smallest Ey only to about 228,900 and -228,900, because a third coefficient table would need another stop and restart of the run.
 - The reference model keeps each spy memory across captures and window writes and compares every read-back word whose value the specification gives. Input spy words of a lane that is disabled, unlocked or without a complete frame of the expected crossing are undefined and not compared. The specification does not say what a core reset leaves in the spy memory, so rows not written since the last core reset are not compared either. `make top-<test>` prints the count of words not compared with each reason. At seeds 1 and 2 the only such word in the six spy and playback tests of the small build is one output spy word in `top-playback`. After a spy is armed again before its stop is seen, the model compares none of that spy's words until the next capture.
 - When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
-- For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error are compared as received, as for a CRC error, but no top-level test reads a marker-error lane back. Playback across a core reset, a capture over rows written by APB, a CRC-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. PRDATA on writes is checked by the testbench in `top-prdata` and `top-playback_reset`, and by the reference model on refused reads only.
+- For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error or a CRC error are compared as received. Playback across a core reset, a capture over rows written by APB, a CRC-error or marker-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. The testbench checks PRDATA in `top-prdata` and `top-playback_reset`, and the reference model checks it on every completed write and every refused read of every top-level test.
 - The specification gives no delay from an APB write to its register, so `top-orbit_length_phase` accepts any crossing start inside the transfer as the first with the new ORBIT_LENGTH and cannot tell a change that acts one crossing late. `unit-ctrl` checks the exact crossing with the change landing at every cycle of a crossing. The corner test reads its lane counters hundreds of crossings after the last lane episode for the same reason.
 - Builds with CORE_ETA of 8 or 12 are simulated by unit tests of the e/gamma finder, the jet finder with pile-up and the energy sums (`unit-*_e8p12`, `unit-*_e12p8`), and sorter batches of 3, 5, 6, 7, 12, 20, 24 and 28 by `unit-sorter_e12p20` and `unit-sorter_e8p24`. No top-level model is built at these sizes, so the link receiver, tower stream, formatter and readout are not simulated there, and the finders and sums were not run at CORE_PHI 20, 24 or 28.
 - The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
