@@ -11,7 +11,7 @@ source scripts/builds.sh
 if [ $# -gt 0 ]; then
   selected=("$@")
 else
-  selected=("${BUILDS[@]}" "${SWEEP_BUILDS[@]}")
+  selected=("${BUILDS[@]}" "${SWEEP_BUILDS[@]}" testbench)
 fi
 
 jobs=${JOBS:-$(nproc)}
@@ -29,10 +29,22 @@ lint_one() {
     > "build/lint/${build}.slang.log" 2>&1 || status=1
   echo "$status" > "build/lint/${build}.status"
 }
-export -f lint_one build_defines sweep_defines
+
+# Top-level testbench at the default build
+lint_testbench() {
+  local status=0
+  verilator --lint-only -Wall -Wno-UNUSEDPARAM --timing --timescale 1ps/1ps \
+    rtl/lint/waivers.vlt dv/top/tb_lint.vlt -f rtl/dbk_top.f -f dv/top/tb.f \
+    --top-module tb_top > build/lint/testbench.verilator.log 2>&1 || status=1
+  slang --quiet --timescale=1ps/1ps -f rtl/dbk_top.f -f dv/top/tb.f --top tb_top \
+    > build/lint/testbench.slang.log 2>&1 || status=1
+  echo "$status" > build/lint/testbench.status
+}
+export -f lint_one lint_testbench build_defines sweep_defines
 
 rm -f "$logs"/*.status
-printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c 'lint_one "$1"' _ {}
+printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c \
+  'if [ "$1" = testbench ]; then lint_testbench; else lint_one "$1"; fi' _ {}
 
 status=0
 for build in "${selected[@]}"; do

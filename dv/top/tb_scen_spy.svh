@@ -21,8 +21,8 @@ function automatic bit spy_test_cycles(string name, output longint cycles);
   return 1;
 endfunction
 
-task automatic run_spy_test(string name, output bit handled);
-  handled = 1;
+task automatic run_spy_test(string name, output bit found);
+  found = 1;
   case (name)
     "spy_default":      test_spy();
     "playback_default": test_playback();
@@ -32,9 +32,9 @@ task automatic run_spy_test(string name, output bit handled);
     "spy_marker_lane":  test_spy_lane_fault(1);
     "spy_arming":       test_spy_arming();
     "prdata":           test_prdata();
-    default:            handled = 0;
+    default:            found = 0;
   endcase
-  if (handled) note($sformatf("PRDATA checked on %0d writes and refused reads", prdata_checked));
+  if (found) note($sformatf("PRDATA checked on %0d writes and refused reads", prdata_checked));
 endtask
 
 // ----------------------------------------------------------------------------
