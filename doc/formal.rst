@@ -24,8 +24,12 @@ macros of ``dbk_assert.svh``, so the unit and top-level tests check it in
 simulation. These are placed at the end of the RTL module, or in a bind module
 under ``dv/formal`` where the property spans a whole unit. Concurrent
 assertions use a small reference of their own, built only outside synthesis.
-The access-time limit of ``bridge_ready`` is the one exception, for the reason
-given in section 2.
+The core reset history and the wait states of an APB access are the
+exception. The bridge harness and ``dbk_ctrl_sva`` both instantiate one
+tracker for them (``dbk_apb_access_track``), and each states its assertion on
+the outputs of the tracker in the form that its tool reads. The access-time
+limit of ``bridge_ready`` has no concurrent twin, for the reason given in
+section 2.
 
 Memories are replaced in the proofs by models whose read data is chosen
 freely by the solver in every read. A proof with such a model holds for any
@@ -243,7 +247,11 @@ The top of the harness (``fv_bridge_top.v``) counts solver steps and follows
 the clock edges.
 
 ``bridge_ready`` and ``bridge_error`` count the wait states of an access, the
-cycles of its access phase with PREADY low. They add two assumptions to the
+cycles of its access phase with PREADY low, and note whether the core reset
+pin was low, or high, at any time since the setup cycle. The tracker that
+does this also serves ``bridge_error_in_reset_a`` in simulation. Its wait
+count is cleared by the APB reset pin in the proofs and by the synchronized
+APB reset in simulation. These two proofs add two assumptions to the
 harness. The harness answers a bus request within three cycles, as the
 calibration table does (Dubreka-CJT Microarchitecture, section 9.2). In
 ``bridge_ready`` only, every pclk period holds at least one ``clk_i`` edge,

@@ -47,32 +47,31 @@ module dbk_ctrl_sva
       pready_o && !pslverr_o |-> (sva_req_q.addr == {paddr_i[REG_ADDR_W-1:2], 2'b00}) && (sva_req_q.write == pwrite_i) && (!pwrite_i || (sva_req_q.wdata == pwdata_i)) && !sva_error_q && (pwrite_i || (prdata_o == sva_rdata_q)),
       pclk_i, prst_n)
 
-  // Core reset pin seen high since the setup cycle, and wait states so far
-  logic       sva_core_released_q;
-  logic [3:0] sva_wait_q;
+  // Core reset history and wait states of the access
+  localparam int SVA_WAIT_W = 4;
+  localparam int SVA_RESET_WAIT_LIMIT = 8;
 
-  always_ff @(posedge pclk_i or posedge core_rst_async_ni) begin
-    if (core_rst_async_ni) begin
-      sva_core_released_q <= 1'b1;
-    end else if (!psel_i) begin
-      sva_core_released_q <= 1'b0;
-    end
-  end
+  logic                  sva_core_released;
+  logic [SVA_WAIT_W-1:0] sva_wait;
 
-  always_ff @(posedge pclk_i or negedge prst_n) begin
-    if (!prst_n) begin
-      sva_wait_q <= '0;
-    end else if (!(psel_i && penable_i) || pready_o) begin
-      sva_wait_q <= '0;
-    end else if (sva_wait_q != '1) begin
-      sva_wait_q <= sva_wait_q + 1'b1;
-    end
-  end
+  dbk_apb_access_track #(
+      .WAIT_W(SVA_WAIT_W)
+  ) u_access_track (
+      .pclk_i            (pclk_i),
+      .prst_ni           (prst_n),
+      .core_rst_async_ni (core_rst_async_ni),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pready_i          (pready_o),
+      .core_reset_hit_o  (),
+      .core_release_hit_o(sva_core_released),
+      .wait_o            (sva_wait)
+  );
 
   // With the core in reset throughout, PSLVERR within eight wait states
   `DBK_ASSERT(
       bridge_error_in_reset_a,
-      psel_i && penable_i && !sva_core_released_q |-> (pready_o ? pslverr_o : (sva_wait_q < 4'd8)),
+      psel_i && penable_i && !sva_core_released |-> (pready_o ? pslverr_o : (sva_wait < SVA_WAIT_W'(SVA_RESET_WAIT_LIMIT))),
       pclk_i, prst_n)
 
 endmodule

@@ -200,13 +200,12 @@ module fv_bridge
   // Reference: issued accesses, bus requests and reset history
   // ==========================================================================
   // Each APB access is issued to the core at most once, as one toggle flip
-  logic [  ID_W-1:0] issued_id_q = '0;
-  logic              issued_q = 1'b0;
-  logic [  ID_W-1:0] served_id_q = '0;
-  logic              served_q = 1'b0;
-  logic              serve;
-  logic              core_reset_seen_q = 1'b1;
-  logic [WAIT_W-1:0] wait_q;
+  logic [ID_W-1:0] issued_id_q = '0;
+  logic            issued_q = 1'b0;
+  logic [ID_W-1:0] served_id_q = '0;
+  logic            served_q = 1'b0;
+  logic            serve;
+  logic            core_reset_seen_q = 1'b1;
 
   always_ff @(posedge pclk_i) begin
     if (u_dut.u_apb_slave.capture) begin
@@ -236,35 +235,25 @@ module fv_bridge
   end
 
 `ifdef FV_BRIDGE_READY
-  // Core reset pin seen low, and seen high, since the setup cycle
-  logic core_reset_hit_q;
-  logic core_release_hit_q;
+  // Core reset history and wait states of the access
+  logic              core_reset_hit;
+  logic              core_release_hit;
+  logic [WAIT_W-1:0] wait_count;
 
-  always_ff @(posedge pclk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      core_reset_hit_q <= 1'b1;
-    end else if (!psel_q) begin
-      core_reset_hit_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge pclk_i or posedge rst_ni) begin
-    if (rst_ni) begin
-      core_release_hit_q <= 1'b1;
-    end else if (!psel_q) begin
-      core_release_hit_q <= 1'b0;
-    end
-  end
+  dbk_apb_access_track #(
+      .WAIT_W(WAIT_W)
+  ) u_access_track (
+      .pclk_i            (pclk_i),
+      .prst_ni           (presetn_i),
+      .core_rst_async_ni (rst_ni),
+      .psel_i            (psel_q),
+      .penable_i         (penable_q),
+      .pready_i          (pready),
+      .core_reset_hit_o  (core_reset_hit),
+      .core_release_hit_o(core_release_hit),
+      .wait_o            (wait_count)
+  );
 `endif
-
-  // Wait states of the access so far
-  always_ff @(posedge pclk_i) begin
-    if (!(psel_q && penable_q) || pready) begin
-      wait_q <= '0;
-    end else if (wait_q != '1) begin
-      wait_q <= wait_q + 1'b1;
-    end
-  end
 
   // ==========================================================================
   // Properties
@@ -281,17 +270,17 @@ module fv_bridge
 
 `ifdef FV_BRIDGE_READY
       // Each limit is reached by some access
-      cover (psel_q && penable_q && !core_reset_hit_q && pready
-             && (wait_q == WAIT_W'(ACCESS_WAIT_LIMIT)));
-      cover (psel_q && penable_q && !core_release_hit_q && pready
-             && (wait_q == WAIT_W'(RESET_WAIT_LIMIT)));
+      cover (psel_q && penable_q && !core_reset_hit && pready
+             && (wait_count == WAIT_W'(ACCESS_WAIT_LIMIT)));
+      cover (psel_q && penable_q && !core_release_hit && pready
+             && (wait_count == WAIT_W'(RESET_WAIT_LIMIT)));
 
 `ifdef FV_BRIDGE_IN_RESET
       // An access with the core in reset throughout ends with an error
       // within RESET_WAIT_LIMIT wait states
-      if (psel_q && penable_q && !core_release_hit_q) begin
+      if (psel_q && penable_q && !core_release_hit) begin
         if (!pready) begin
-          assert (wait_q < WAIT_W'(RESET_WAIT_LIMIT));
+          assert (wait_count < WAIT_W'(RESET_WAIT_LIMIT));
         end else begin
           assert (pslverr);
         end
@@ -299,8 +288,8 @@ module fv_bridge
 `else
       // An access without a core reset ends within ACCESS_WAIT_LIMIT wait
       // states
-      if (psel_q && penable_q && !core_reset_hit_q && !pready) begin
-        assert (wait_q < WAIT_W'(ACCESS_WAIT_LIMIT));
+      if (psel_q && penable_q && !core_reset_hit && !pready) begin
+        assert (wait_count < WAIT_W'(ACCESS_WAIT_LIMIT));
       end
 `endif
 `elsif FV_BRIDGE_REQUEST

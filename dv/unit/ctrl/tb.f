@@ -8,4 +8,5 @@ rtl/jet/dbk_jet_pkg.sv
 rtl/pileup/dbk_pileup_pkg.sv
 rtl/top/dbk_top_glue.sv
 dv/unit/ctrl/tb_ctrl.sv
+dv/formal/dbk_apb_access_track.sv
 dv/formal/dbk_ctrl_sva.sv
