@@ -24,12 +24,13 @@ macros of ``dbk_assert.svh``, so the unit and top-level tests check it in
 simulation. These are placed at the end of the RTL module, or in a bind module
 under ``dv/formal`` where the property spans a whole unit. Concurrent
 assertions use a small reference of their own, built only outside synthesis.
-The core reset history and the wait states of an APB access are the
-exception. The bridge harness and ``dbk_ctrl_sva`` both instantiate one
-tracker for them (``dbk_apb_access_track``), and each states its assertion on
-the outputs of the tracker in the form that its tool reads. The access-time
-limit of ``bridge_ready`` has no concurrent twin, for the reason given in
-section 2.
+Two references are shared with the proofs instead. The bridge harness and
+``dbk_ctrl_sva`` instantiate one tracker of the core reset history and the
+wait states of an APB access (``dbk_apb_access_track``). The sorter harness
+and ``dbk_sorter_sva`` take the rank order of the candidates from one package
+(``dbk_sort_rank_pkg``). Each side states its assertion in the form that its
+tool reads. The access-time limit of ``bridge_ready`` has no concurrent twin,
+for the reason given in section 2.
 
 Memories are replaced in the proofs by models whose read data is chosen
 freely by the solver in every read. A proof with such a model holds for any

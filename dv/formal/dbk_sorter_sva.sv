@@ -4,6 +4,7 @@
 
 module dbk_sorter_sva
   import dbk_pkg::*;
+  import dbk_sort_rank_pkg::*;
 #(
     parameter int BATCH       = EG_BATCH,
     parameter int NUM_BATCHES = CORE_GROUPS,
@@ -22,31 +23,16 @@ module dbk_sorter_sva
 
   localparam int NUM_CAND = BATCH * NUM_BATCHES;
   localparam int DEPTH = 4;
-  localparam int KEY_W = OBJ_ET_W + 1;
-
-  typedef logic [KEY_W-1:0] key_t;
   typedef obj_t [NUM_OUT-1:0] list_t;
 
-  function automatic key_t sort_key(input obj_t obj);
-    return obj.valid ? {1'b1, obj.et} : '0;
-  endfunction
-
-  // Leading candidates: larger key first, lower tile index on a tie
+  // Leading candidates in rank order
   function automatic list_t leading(input obj_t [NUM_CAND-1:0] cand);
     int rank;
     leading = '0;
     for (int i = 0; i < NUM_CAND; i++) begin
       rank = 0;
       for (int j = 0; j < NUM_CAND; j++) begin
-        if ((sort_key(
-                cand[j]
-            ) > sort_key(
-                cand[i]
-            )) || ((sort_key(
-                cand[j]
-            ) == sort_key(
-                cand[i]
-            )) && (j < i))) begin
+        if (ranks_ahead(cand[j], j, cand[i], i)) begin
           rank++;
         end
       end

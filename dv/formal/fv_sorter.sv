@@ -4,6 +4,7 @@
 
 module fv_sorter
   import dbk_pkg::*;
+  import dbk_sort_rank_pkg::*;
 #(
     parameter int BATCH       = 4,
     parameter int NUM_BATCHES = 2,
@@ -18,15 +19,8 @@ module fv_sorter
 );
 
   localparam int NUM_CAND = BATCH * NUM_BATCHES;
-  localparam int KEY_W = OBJ_ET_W + 1;
   localparam int COUNT_W = 8;
   localparam int GAP_W = 4;
-
-  typedef logic [KEY_W-1:0] key_t;
-
-  function automatic key_t sort_key(input obj_t obj);
-    return obj.valid ? {1'b1, obj.et} : '0;
-  endfunction
 
   // ==========================================================================
   // Reset and crossing schedule: batches on consecutive cycles, one crossing
@@ -179,15 +173,7 @@ module fv_sorter
     focus_rank  = 0;
     valid_count = 0;
     for (int j = 0; j < NUM_CAND; j++) begin
-      if ((sort_key(
-              cand_q[j]
-          ) > sort_key(
-              focus
-          )) || ((sort_key(
-              cand_q[j]
-          ) == sort_key(
-              focus
-          )) && (8'(j) < focus_q))) begin
+      if (ranks_ahead(cand_q[j], j, focus, int'(focus_q))) begin
         focus_rank++;
       end
       if (cand_q[j].valid) begin
@@ -213,7 +199,7 @@ module fv_sorter
       // Ordered by key
       if (out_valid) begin
         for (int k = 1; k < NUM_OUT; k++) begin
-          assert (sort_key(out_list[k-1]) >= sort_key(out_list[k]));
+          assert (rank_key(out_list[k-1]) >= rank_key(out_list[k]));
         end
       end
 

@@ -4,4 +4,5 @@
 -f rtl/sorter/sorter.f
 dv/unit/sorter/tb_sorter_shape.sv
 dv/unit/sorter_small/tb_sorter_small.sv
+dv/formal/dbk_sort_rank_pkg.sv
 dv/formal/dbk_sorter_sva.sv
