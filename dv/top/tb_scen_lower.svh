@@ -4,7 +4,7 @@
 
 localparam int LOWER_OLD_GOOD    = 15;
 localparam int LOWER_NEW_GOOD    = 5;
-localparam int LOWER_LANES       = 4;
+localparam int LOWER_MAX_LANES   = 8;
 localparam int LOWER_AFTER       = 6;
 localparam int LOWER_READ_CYCLES = 30;
 
@@ -14,9 +14,10 @@ localparam int LOWER_COPY_EARLY = 100;
 localparam int LOWER_COPY_LATE  = 33;
 
 // Episode
-int           lower_lane         [LOWER_LANES];
-int           lower_skew         [LOWER_LANES];
-int           lower_lead         [LOWER_LANES];
+int           lower_lanes;
+int           lower_lane         [LOWER_MAX_LANES];
+int           lower_skew         [LOWER_MAX_LANES];
+int           lower_lead         [LOWER_MAX_LANES];
 longint       lower_copy;
 longint       lower_ref;
 longint       lower_ref_cycle;
@@ -24,14 +25,16 @@ longint       lower_last;
 int           lower_align;
 bit           lower_done;
 
-// Lock frames that the copy window allows, per lane
-longint       lower_locks        [LOWER_LANES][$];
+// Lock frames that the copy window allows, per lane, and those that the
+// failed-lane bits and counters showed
+longint       lower_locks        [LOWER_MAX_LANES][$];
+longint       lower_matched      [LOWER_MAX_LANES][$];
 
 // What was seen
 relock_read_t lower_reads        [$];
 int           lower_read_index   [$];
-bit           lower_pin_valid    [LOWER_LANES][longint];
-lane_word_t   lower_pin_word     [LOWER_LANES][longint];
+bit           lower_pin_valid    [LOWER_MAX_LANES][longint];
+lane_word_t   lower_pin_word     [LOWER_MAX_LANES][longint];
 
 // ----------------------------------------------------------------------------
 // Receiver of the specification at frame level
@@ -109,7 +112,7 @@ endfunction
 function automatic void lower_predict();
   longint lock;
   bit     known;
-  for (int index = 0; index < LOWER_LANES; index++) begin
+  for (int index = 0; index < lower_lanes; index++) begin
     lower_locks[index].delete();
     for (longint n = lower_copy - 20; n <= lower_copy + 10; n++) begin
       if (!lower_in_window(index, n)) continue;
@@ -132,7 +135,7 @@ function automatic longint lower_first_lock(int index);
 endfunction
 
 function automatic bit lower_is_episode_lane(int lane);
-  foreach (lower_lane[index]) if (lower_lane[index] == lane) return 1;
+  for (int index = 0; index < lower_lanes; index++) if (lower_lane[index] == lane) return 1;
   return 0;
 endfunction
 
@@ -153,8 +156,8 @@ function automatic void lower_check_plan();
   bit     lowered;
 
   boundary = lower_cycle(lower_copy);
-  below    = LOWER_LANES - 1;
-  foreach (lower_locks[index]) begin
+  below    = lower_lanes - 1;
+  for (int index = 0; index < lower_lanes; index++) begin
     note($sformatf("lane %0d at skew %0d: CRC errors from crossing %0d, candidate %0d, allowed lock frames %p",
                    lower_lane[index], lower_skew[index], lower_fault(index),
                    lower_candidate(index), lower_locks[index]));
@@ -172,7 +175,7 @@ function automatic void lower_check_plan();
   for (longint at = boundary - LOWER_COPY_EARLY; at <= boundary + LOWER_COPY_LATE; at++) begin
     legal   = 1;
     lowered = 0;
-    for (int index = 0; index < LOWER_LANES; index++) begin
+    for (int index = 0; index < lower_lanes; index++) begin
       switch_frame = lower_copy - 20;
       while (lower_end(index, switch_frame) < at) switch_frame++;
       if (!lower_in_window(index, switch_frame)) legal = 0;
@@ -193,7 +196,7 @@ endfunction
 // Threads
 // ----------------------------------------------------------------------------
 task automatic lower_inject();
-  for (int index = 0; index < LOWER_LANES; index++) begin
+  for (int index = 0; index < lower_lanes; index++) begin
     relock_wait_start(lower_fault(index));
     if (index == 0) begin
       lower_ref       = lower_fault(index);
@@ -209,13 +212,13 @@ task automatic lower_inject();
 endtask
 
 task automatic lower_monitor();
-  for (int index = 0; index < LOWER_LANES; index++) begin
+  for (int index = 0; index < lower_lanes; index++) begin
     lower_pin_valid[index].delete();
     lower_pin_word[index].delete();
   end
   while (!lower_done) begin
     @(negedge clk_i);
-    for (int index = 0; index < LOWER_LANES; index++) begin
+    for (int index = 0; index < lower_lanes; index++) begin
       if (link_valid_i[lower_lane[index]]) begin
         lower_pin_valid[index][cycle] = 1;
         lower_pin_word[index][cycle]  = link_data_i[lower_lane[index]];
@@ -231,7 +234,7 @@ task automatic lower_poll();
   relock_read_t read;
   int           index;
   int           turn;
-  bit           served [LOWER_LANES];
+  bit           served [LOWER_MAX_LANES];
   longint       target;
   turn = 0;
   foreach (served[i]) served[i] = 0;
@@ -239,8 +242,8 @@ task automatic lower_poll();
   lower_read_index.delete();
   while (lower_ref_cycle == 0) @(negedge clk_i);
   while (!lower_done) begin
-    index = turn % LOWER_LANES;
-    for (int i = 0; i < LOWER_LANES; i++) begin
+    index = turn % lower_lanes;
+    for (int i = 0; i < lower_lanes; i++) begin
       target = lower_end(i, lower_candidate(i)) + RELOCK_SLACK + 1;
       if (served[i] || cycle + LOWER_READ_CYCLES < target) continue;
       while (cycle_at($time) < target) @(negedge clk_i);
@@ -268,7 +271,7 @@ function automatic void lower_check_pins();
   bit     crc_bad;
   bit     planned;
   longint start;
-  for (int index = 0; index < LOWER_LANES; index++) begin
+  for (int index = 0; index < lower_lanes; index++) begin
     for (longint n = lower_fault(index) - 2; n <= lower_last; n++) begin
       start = lower_cycle(n) + lower_skew[index];
       words = 0;
@@ -305,7 +308,7 @@ endfunction
 function automatic void lower_check_reads();
   int     index;
   bit     allowed;
-  int     spanned [LOWER_LANES];
+  int     spanned [LOWER_MAX_LANES];
   longint locks  [$];
   longint first_lock;
   foreach (spanned[i]) spanned[i] = 0;
@@ -327,7 +330,7 @@ function automatic void lower_check_reads();
         lower_reads[r].ready < lower_end(index, first_lock))
       spanned[index]++;
   end
-  foreach (spanned[i]) begin
+  for (int i = 0; i < lower_lanes; i++) begin
     note($sformatf("lane %0d: %0d LANE_STATUS reads inside the VERIFY span of every history",
                    lower_lane[i], spanned[i]));
     if (spanned[i] == 0)
@@ -376,6 +379,7 @@ task automatic lower_check_lane(int index);
   int          lane;
   bit          matched;
   lane = lower_lane[index];
+  lower_matched[index].delete();
   lower_check_frames(index, consistent);
   note($sformatf("lane %0d: failed-lane bits agree with lock frames %p", lane, consistent));
   if (consistent.size() == 0) begin
@@ -393,6 +397,7 @@ task automatic lower_check_lane(int index);
         int'(bcn) == lower_counted(index, consistent[k], STATUS_BCN) &&
         int'(unlocked) == lower_counted(index, consistent[k], STATUS_UNLOCKED)) begin
       matched = 1;
+      lower_matched[index].push_back(consistent[k]);
       note($sformatf("lane %0d: locked on crossing %0d, good frame %0d, counters CRC %0d, crossing-number %0d, unlocked %0d",
                      lane, consistent[k], lower_count(index, consistent[k]), crc, bcn, unlocked));
     end
@@ -403,23 +408,123 @@ task automatic lower_check_lane(int index);
   end
 endtask
 
+
+// ----------------------------------------------------------------------------
+// Counts below, at and above the new value
+// ----------------------------------------------------------------------------
+function automatic int lower_count_before(int index, longint at);
+  int count;
+  count = 0;
+  for (longint n = lower_candidate(index); lower_end(index, n) < at; n++) count++;
+  return count;
+endfunction
+
+function automatic int lower_class(int count);
+  if (count < LOWER_NEW_GOOD) return 0;
+  if (count == LOWER_NEW_GOOD) return 1;
+  return 2;
+endfunction
+
+function automatic string lower_class_name(int count_class);
+  case (count_class)
+    0:       return "below";
+    1:       return "at";
+    default: return "above";
+  endcase
+endfunction
+
+// A lane that takes the new value at the next copy instead locks on the frame
+// below, which must lie outside its own allowed set so that the lane fails alone
+function automatic longint lower_late_lock(int index);
+  longint next_boundary;
+  longint switch_frame;
+  next_boundary = lower_cycle(lower_copy + timing.orbit_length);
+  switch_frame  = lower_copy;
+  while (lower_end(index, switch_frame) < next_boundary - LOWER_COPY_EARLY) switch_frame++;
+  return lower_lock(index, switch_frame);
+endfunction
+
+function automatic void lower_check_counts_plan();
+  longint boundary;
+  longint late;
+  int     count;
+  int     planned [3];
+  boundary = lower_cycle(lower_copy);
+  foreach (planned[i]) planned[i] = 0;
+  for (int index = 0; index < lower_lanes; index++) begin
+    count = lower_count_before(index, boundary);
+    late  = lower_late_lock(index);
+    planned[lower_class(count)]++;
+    note($sformatf("lane %0d at skew %0d: candidate %0d, count %0d at the boundary (%s), allowed lock frames %p, lock frame if one copy late %0d",
+                   lower_lane[index], lower_skew[index], lower_candidate(index), count,
+                   lower_class_name(lower_class(count)), lower_locks[index], late));
+    if (lower_locks[index].size() == 0)
+      fail($sformatf("lane %0d has no allowed lock", lower_lane[index]));
+    foreach (lower_locks[index][k]) begin
+      if (lower_locks[index][k] == late)
+        fail($sformatf("lane %0d: lock frame %0d of a switch one copy late is also allowed",
+                       lower_lane[index], late));
+    end
+  end
+  foreach (planned[i]) begin
+    if (planned[i] == 0)
+      fail($sformatf("no lane has a count %s LOCK_GOOD %0d at the boundary", lower_class_name(i),
+                     LOWER_NEW_GOOD));
+  end
+endfunction
+
+// Where each lane took the new value, from its lock frame alone. Each count
+// class must be shown by at least one lane whose lock frame is decided.
+function automatic void lower_check_counts_seen();
+  longint boundary;
+  longint lock;
+  int     good;
+  int     seen [3];
+  boundary = lower_cycle(lower_copy);
+  foreach (seen[i]) seen[i] = 0;
+  for (int index = 0; index < lower_lanes; index++) begin
+    if (lower_matched[index].size() != 1) begin
+      note($sformatf("lane %0d: lock frame not decided, %p", lower_lane[index],
+                     lower_matched[index]));
+      continue;
+    end
+    lock = lower_matched[index][0];
+    good = lower_count(index, lock);
+    if (good == LOWER_NEW_GOOD) begin
+      seen[0]++;
+      note($sformatf("lane %0d: new value taken by crossing %0d, whose frame ends %0d cycles from the boundary, with a count below %0d",
+                     lower_lane[index], lock, lower_end(index, lock) - boundary, LOWER_NEW_GOOD));
+    end else if (good > LOWER_NEW_GOOD && good < LOWER_OLD_GOOD) begin
+      seen[lower_class(good-1)]++;
+      note($sformatf("lane %0d: new value taken from crossing %0d, whose frame ends %0d cycles from the boundary, with a count of %0d (%s)",
+                     lower_lane[index], lock, lower_end(index, lock) - boundary, good - 1,
+                     lower_class_name(lower_class(good - 1))));
+    end else begin
+      note($sformatf("lane %0d: locked on good frame %0d under the old value", lower_lane[index],
+                     good));
+    end
+  end
+  foreach (seen[i]) begin
+    if (seen[i] == 0)
+      fail($sformatf("no lane took the new value with a count %s LOCK_GOOD %0d",
+                     lower_class_name(i), LOWER_NEW_GOOD));
+  end
+endfunction
+
 // ----------------------------------------------------------------------------
 // Scenario
 // ----------------------------------------------------------------------------
-// In IDLE four lanes drop lock by LOCK_BAD CRC errors and verify with LOCK_GOOD
-// 15 when LOCK_GOOD 5 is copied. Lane 1 has counted five good frames when the
-// copy window opens, lane 3 reaches five inside it and lane 5 on the last frame
-// before the boundary, so between them every switch cycle finds a lane whose
-// count has passed the new value. Lane 6 has counted one frame at the boundary
-// and locks on its fifth.
-task automatic test_relock_lower();
-  longint first;
+function automatic void lower_plan_lane(int index, int lane, int skew, int lead);
+  lower_lane[index] = lane;
+  lower_skew[index] = skew;
+  lower_lead[index] = lead;
+  lower_lanes       = index + 1;
+endfunction
 
-  lower_lane = '{1, 3, 5, 6};
-  lower_skew = '{16, 8, 0, 0};
-  lower_lead = '{21, 15, 8, 4};
+// Lanes lock under LOCK_GOOD 15 first, and the run around it clears the counters
+task automatic lower_prepare();
   phy.random_skews();
-  foreach (lower_lane[index]) phy.skew[lower_lane[index]] = lower_skew[index];
+  for (int index = 0; index < lower_lanes; index++) phy.skew[lower_lane[index]] = lower_skew[index];
   write_trig(0);
   start_crossings(64);
   check_lanes_locked();
@@ -428,6 +533,10 @@ task automatic test_relock_lower();
   check_lanes_locked();
   check_lane_counters_zero();
   stop_run();
+endtask
+
+task automatic lower_episode(bit counts);
+  longint first;
 
   // The write keeps clear of the boundary by more than the model's APB window,
   // so the copy after it is the next one
@@ -451,11 +560,13 @@ task automatic test_relock_lower();
   if (timing.hist_crossing[lower_copy%SEQ_COUNT] != lower_copy ||
       timing.hist_bcn[lower_copy%SEQ_COUNT] != 0)
     fail($sformatf("crossing %0d is not the orbit boundary of the copy", lower_copy));
-  lower_check_plan();
+  if (counts) lower_check_counts_plan();
+  else lower_check_plan();
   lower_check_pins();
   lower_check_reads();
   check_lanes_locked();
-  for (int index = 0; index < LOWER_LANES; index++) lower_check_lane(index);
+  for (int index = 0; index < lower_lanes; index++) lower_check_lane(index);
+  if (counts) lower_check_counts_seen();
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     if (lower_is_episode_lane(lane)) continue;
     if (gt.fail_frames[lane] != 0)
@@ -463,4 +574,33 @@ task automatic test_relock_lower();
     for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4)
       reg_expect(lane_reg(lane, REG_ADDR_W'(offset)), 32'd0);
   end
+endtask
+
+// In IDLE four lanes drop lock by LOCK_BAD CRC errors and verify with LOCK_GOOD
+// 15 when LOCK_GOOD 5 is copied. Lane 1 has counted five good frames when the
+// copy window opens, lane 3 reaches five inside it and lane 5 on the last frame
+// before the boundary, so between them every switch cycle finds a lane whose
+// count has passed the new value. Lane 6 has counted one frame at the boundary
+// and locks on its fifth.
+task automatic test_relock_lower();
+  lower_plan_lane(0, 1, 16, 21);
+  lower_plan_lane(1, 3, 8, 15);
+  lower_plan_lane(2, 5, 0, 8);
+  lower_plan_lane(3, 6, 0, 4);
+  lower_prepare();
+  lower_episode(0);
+endtask
+
+// Counts of 10, 8, 5 and 2 good frames at the boundary. The frames of skews 0
+// and 9 end one cycle before the boundary and eight after it, and those of skew
+// 8 two before and seven after, so the lanes do not straddle the switch cycle
+// that relock_lower showed. Every lane's lock under the old value ends after
+// the copy window, so a lane that takes the new value late fails on its own.
+task automatic test_relock_lower_counts();
+  lower_plan_lane(0, 7, 8, 14);
+  lower_plan_lane(1, 2, 0, 11);
+  lower_plan_lane(2, 4, 9, 9);
+  lower_plan_lane(3, 1, 0, 5);
+  lower_prepare();
+  lower_episode(1);
 endtask
