@@ -326,6 +326,54 @@ span that all its histories share. The reference model follows each lane with
 both values through the window and compares every output frame, because a
 copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing.
 
+In ``relock_lower`` lane 1 locks under the old value before the copy, so a lane
+1 that took the new value one copy late would still pass, and the plan check
+holds only for switch cycles that all four lanes share. The scenario
+``relock_lower_counts`` (make target ``top-relock_lower_counts``, small build,
+``pclk_i`` equal to ``clk_i``) makes the same change with four lanes whose
+counts lie below, at and above the new value when it applies, and it judges
+every lane on its own. Lanes at skews 0 and 9 end their frames one cycle before
+the orbit boundary of the copy and eight cycles after it, and the lane at skew 8
+two cycles before and seven after. In ``relock_lower`` the frame ending one
+cycle before the boundary was judged with the old value and the frame ending
+seven cycles after it with the new one, so no frame of these lanes ends between
+the two. The lanes are listed
+below, with crossings counted from the crossing at the boundary and the lock
+frames seen at seed 1.
+
+.. table:: Lanes of top-relock_lower_counts
+
+   ====  =====  =========  ================  ==============  ===============  ==================
+   Lane  Skew   Candidate  Count at the      Allowed lock    Lock frame one   Lock frame seen
+                           boundary          frames          copy late
+   ====  =====  =========  ================  ==============  ===============  ==================
+   7     8      -11        10                -7 to 1         3                -1 (good frame 11)
+   2     0      -8         8                 -4 to 2         6                0 (good frame 9)
+   4     9      -6         5                 -2 to 1         8                -1 (good frame 6)
+   1     0      -2         2                 2               12               2 (good frame 5)
+   ====  =====  =========  ================  ==============  ===============  ==================
+
+For each lane the testbench derives the lock frames that its own copy window
+allows and the frame on which it would lock if it took the new value at the
+next copy, one orbit later. Before it checks the run, it requires the second to
+lie outside the first for every lane, so one lane that switches one copy late
+fails the failed-lane bits and counters of that lane alone. The failed-lane
+bits, LANE_CRC, LANE_BCN and LANE_UNLOCKED of every lane must then agree with
+one allowed lock frame, as in ``relock_lower``. A lock frame of good frame k,
+with k between 5 and 15, shows that the lane took the new value on that frame
+with a count of k - 1, and a lock on good frame 5 shows a count below 5. The
+test fails unless one lane shows each of the three cases. The reference model
+forks every lane on its own at each frame of the window and keeps the history
+that the compared frames agree with.
+
+The check of the seed 1 logs was repeated with a copy of the reference model in
+which one lane takes the new value one copy late. It fails for each of the four
+lanes in turn. The same change fails ``relock_lower`` for lanes 3, 5 and 6 and
+passes for lane 1. Because the specification lets each lane switch on any frame
+of its window, a lane that took the new value early but locked only on a later
+frame inside the window cannot be told from one that switched on that later
+frame.
+
 The clamp of Ex and Ey to the 16-bit signed range has a directed test of its
 own, listed below. Its tower arrays hold no saturated tower, so every Ex and Ey
 flag it expects comes from the clamp alone, and the testbench counts the
@@ -399,27 +447,85 @@ EVENT_COUNT read.
 
 .. table:: Crossing timing tests
 
-   ============================  ==============================================================
-   Make target                   Stimulus and checks
-   ============================  ==============================================================
-   ``top-phase_move_run``        In RUNNING with STROBE_CONFIRM = 1, eight strobe advances, one
-                                 of each amount from 1 to 8 cycles, each cutting one crossing to
-                                 9 minus that many cycles. Accepts fall in the crossings before,
-                                 at and after each cut, including pairs less than nine cycles
-                                 apart, and in the crossings whose windows read the cut row.
-                                 Random accepts follow for 300 crossings. No frame may appear
-                                 for a cut crossing, and RO_LOST must count the six accepts that
-                                 follow a taken one too closely.
-   ``top-run_edge_accept``       Two runs, each with accepts in the last crossing of STARTING,
-                                 the crossing that enters RUNNING and the next one, then in the
-                                 last crossing of STOPPING, the crossing that leaves it and the
-                                 next one. Exactly the two accepts in RUNNING give events.
-   ``top-orbit_length_phase``    In IDLE, ORBIT_LENGTH is shortened from 200 at BCN 40 to 41
-                                 (the BCN is the new ORBIT_LENGTH - 1) and to 20 (above it),
-                                 with the write started at each of nine consecutive cycles, and
-                                 restored at BCN 5. The labels of every following frame are
-                                 compared.
-   ============================  ==============================================================
+   ==============================  ==============================================================
+   Make target                     Stimulus and checks
+   ==============================  ==============================================================
+   ``top-phase_move_run``          In RUNNING with STROBE_CONFIRM = 1, eight strobe advances, one
+                                   of each amount from 1 to 8 cycles, each cutting one crossing to
+                                   9 minus that many cycles. Accepts fall in the crossings before,
+                                   at and after each cut, including pairs less than nine cycles
+                                   apart, and in the crossings whose windows read the cut row.
+                                   The moves are 66 crossings apart, and random accepts follow the
+                                   last one for 300 crossings. No frame may appear for a cut
+                                   crossing, and RO_LOST must count the six accepts that follow a
+                                   taken one too closely.
+   ``top-run_edge_accept``         Two runs, each with accepts in the last crossing of STARTING,
+                                   the crossing that enters RUNNING and the next one, then in the
+                                   last crossing of STOPPING, the crossing that leaves it and the
+                                   next one. Exactly the two accepts in RUNNING give events.
+   ``top-orbit_length_phase``      In IDLE, ORBIT_LENGTH is shortened from 200 at BCN 40 to 41
+                                   (the BCN is the new ORBIT_LENGTH - 1) and to 20 (above it),
+                                   with the write started at each of nine consecutive cycles, and
+                                   restored at BCN 5. The labels of every following frame are
+                                   compared.
+   ``top-align_latency_change``    In IDLE, ALIGN_LATENCY is changed from 34 to 28, 31, 29 and 34,
+                                   each written ten crossings after an orbit boundary and copied at
+                                   the next one. A run with random accepts follows the last change
+                                   for 150 crossings.
+   ``top-align_latency_counters``  The same changes, with every lane counter cleared before
+                                   each one and required to read 0 ten crossings after its copy.
+   ==============================  ==============================================================
+
+Both ``top-phase_move_run`` and ``top-align_latency_change`` set ``follow_min``
+to 50 in meta.txt. For every cut crossing and every ALIGN_LATENCY change, the
+reference model then requires at least 50 compared frames before the next one,
+an orbit boundary among them and at least one of them with HT above 0, so that
+a jet batch paired with the wrong crossing would show in the sums of a compared
+frame. The model reports these counts for every test. A lower ALIGN_LATENCY
+moves T0 of the first crossing after the copy less than nine cycles after the
+one before it, so the fixed latency cannot hold for both, and the
+specification does not say which output frame gives way.
+
+The changes that the specification allows while crossings flow, and that can
+shorten a crossing, drop its frame or fail lanes, are driven by the tests
+below. The reference model compares every later frame, sums included, except
+those listed in the last column.
+
+.. table:: Changes while crossings flow
+
+   ========================  ===========  ===================================  ==============================
+   Change                    Run states   Tests                                Frames left out
+   ========================  ===========  ===================================  ==============================
+   Strobe phase move         Any          ``top-phase_move_run`` (eight        The cut crossing
+                                          moves in RUNNING),
+                                          ``top-ctrl_flywheel`` (one move)
+   ALIGN_LATENCY copy        IDLE,        ``top-align_latency_change`` (two    Crossings in flight at the
+                             STARTING     lower and three higher values),      copy
+                                          ``top-lanes`` (30 to 32, default
+                                          build)
+   Core reset alone          Any          ``top-resets`` (default build),      Crossings in flight at the
+                                          ``top-ctrl_resets``,                 reset, lanes that the release
+                                          ``top-playback_reset``               leaves undecided
+   APB reset alone           Any          ``top-resets`` (default build)       None
+   PLAYBACK set or cleared   Any          ``top-playback``,                    The relock span after the
+                                          ``top-playback_default``,            clear
+                                          ``top-playback_reset``
+   Loss of lock and relock   Any          ``top-lanes``, ``top-corners``,      None, the towers of a failed
+                                          ``top-relock_verify``,               lane read as zero
+                                          ``top-relock_lower``,
+                                          ``top-relock_lower_counts``
+   Orbit-marker move         Any          ``top-ctrl_flywheel``                None
+   ========================  ===========  ===================================  ==============================
+
+Only ``top-phase_move_run`` and ``top-align_latency_change`` require a number
+of compared frames after each change. In the other tests the frames after a
+change are compared for as long as the test runs on.
+
+Every ALIGN_LATENCY value serves every skew, so a single read of a crossing in
+flight at the copy finds its frame at the old value and at the new one, and a
+lane that is locked and receives good frames can only be good. The reference model allows any lane
+status for those crossings, so ``top-align_latency_counters`` makes the exact
+check in the testbench.
 
 In ``top-phase_move_run`` the link frames keep their own grid when the strobe is
 advanced, so they fall behind the new phase by the sum of the advances modulo

@@ -37,6 +37,11 @@ ALIGN_LATENCY_MIN = 28
 PLACE_LIMIT = 100
 ALIGN_LATENCY_MAX = 34
 
+# A test that sets follow_min in meta.txt needs that many compared frames, an orbit
+# boundary and a frame with HT above zero after every cut crossing and every
+# ALIGN_LATENCY change, before the next one
+FOLLOW_META = "follow_min"
+
 
 def describe(crossing):
     if crossing is None:
@@ -70,6 +75,7 @@ class Checker:
         self.towers = None
         self.collect_towers = False
         self.tower_arrays = {}
+        self.follows = []
 
     def case(self, crossing, field, expected, seen):
         self.mismatches += 1
@@ -189,6 +195,7 @@ class Checker:
         frames = {}
         failed_masks = {}
         tower_arrays = []
+        compared_ht = {}
         for crossing in crossings:
             outcomes = [aligned[lane][crossing.index] for lane in lanes]
             frame_cycle = crossing.t0 + latency
@@ -241,6 +248,7 @@ class Checker:
                 continue
             placed.add(frame_cycle)
             self.frames_compared += 1
+            compared_ht[crossing.index] = result.sums.ht
             for index, (want, got) in enumerate(zip(expected, observed)):
                 if want != got:
                     lane, word = divmod(index, 9)
@@ -263,11 +271,31 @@ class Checker:
             self.case(None, f"output frame at cycle {frame_cycle}", "no frame",
                       "frame that matches no crossing")
 
+        self.follow_changes(crossings, compared_ht)
+
         for arming in in_armings:
             self.check_in_spy(arming, crossings, aligned)
         for arming in spy.armings:
             if arming.epoch == epoch.number and arming.spy == "out":
                 self.check_out_spy(arming, crossings, latency, frames, failed_masks)
+
+    def follow_changes(self, crossings, compared_ht):
+        """Compared frames from each cut crossing or ALIGN_LATENCY change to the next."""
+        changes = []
+        for crossing in crossings:
+            if crossing.cut:
+                changes.append((crossing.index + 1, "cut crossing", crossing))
+            elif (crossing.index > 0
+                  and crossing.align_latency != crossings[crossing.index - 1].align_latency):
+                changes.append((crossing.index, f"ALIGN_LATENCY "
+                                f"{crossings[crossing.index - 1].align_latency} to "
+                                f"{crossing.align_latency} from", crossing))
+        for number, (first, kind, crossing) in enumerate(changes):
+            last = changes[number + 1][0] if number + 1 < len(changes) else len(crossings)
+            span = [c for c in crossings[first:last] if c.index in compared_ht]
+            self.follows.append((kind, crossing, len(span),
+                                 sum(1 for c in span if compared_ht[c.index] > 0),
+                                 sum(1 for c in span if c.boundary)))
 
     def resolve_lengths(self, nominal, seen):
         """Pick, per ORBIT_LENGTH write, the first crossing with the new length.
@@ -715,6 +743,7 @@ class Checker:
                   f"{timeline.orbit_errors} unexpected orbit markers")
             for note in timeline.notes:
                 print(f"note       {note}")
+            self.report_follows(meta)
             spies = self.spies
             print(f"spies      {spies.armings_checked} captures checked, {spies.words_compared} "
                   f"words compared, {spies.words_unknown} not compared, {spies.failures} "
@@ -774,6 +803,20 @@ class Checker:
         passed = not self.failures and self.mismatches == 0
         print("CHECK PASSED" if passed else "CHECK FAILED")
         return 0 if passed else 1
+
+
+    def report_follows(self, meta):
+        wanted = int(meta.get(FOLLOW_META, "0"))
+        for kind, crossing, compared, with_ht, boundaries in self.follows:
+            print(f"follow     {kind} {describe(crossing)}: {compared} frames compared before "
+                  f"the next change, {with_ht} with HT above 0, {boundaries} orbit boundaries")
+            if wanted and (compared < wanted or with_ht == 0 or boundaries == 0):
+                self.failures.append(f"after the {kind} {describe(crossing)}, {compared} frames "
+                                     f"compared, {with_ht} with HT above 0 and {boundaries} orbit "
+                                     f"boundaries, {wanted} frames, HT and a boundary needed")
+        if wanted and not self.follows:
+            self.failures.append(f"{FOLLOW_META} {wanted} set, but no cut crossing or "
+                                 f"ALIGN_LATENCY change to follow")
 
 
 def main(argv):

@@ -10,6 +10,7 @@ function automatic bit timing_move_test_cycles(string name, output longint cycle
     "phase_move_run": cycles = 40000;
     "run_edge_accept": cycles = 40000;
     "orbit_length_phase": cycles = 60000;
+    "align_latency_change", "align_latency_counters": cycles = 30000;
     default: begin
       cycles = 0;
       return 0;
@@ -24,6 +25,8 @@ task automatic run_timing_move_test(string name, output bit found);
     "phase_move_run":     test_phase_move_run();
     "run_edge_accept":    test_run_edge_accept();
     "orbit_length_phase": test_orbit_length_phase();
+    "align_latency_change": test_align_latency_change(0);
+    "align_latency_counters": test_align_latency_change(1);
     default:              found = 0;
   endcase
 endtask
@@ -41,6 +44,10 @@ task automatic wait_crossing_index(longint index);
     end
   end
 endtask
+
+// The reference model needs this many compared frames, an orbit boundary and a
+// jet sum after every cut crossing or ALIGN_LATENCY change
+localparam int FOLLOW_FRAMES = 50;
 
 // ----------------------------------------------------------------------------
 // Phase moves in RUNNING
@@ -75,6 +82,7 @@ task automatic test_phase_move_run();
   timing.strobe_confirm = 1;
   reg_write(L1_LATENCY_ADDR, L1_LATENCY_MIN);
   reg_write(READOUT_WINDOW_ADDR, 32'h5);
+  follow_min = FOLLOW_FRAMES;
   start_crossings(64);
   start_run();
   timing.strobe_errors      = 0;
@@ -83,7 +91,8 @@ task automatic test_phase_move_run();
   timing.accepts_on         = 1;
   wait_crossings(30);
 
-  // One move per amount, each with accepts on both sides of the cut
+  // One move per amount, each with accepts on both sides of the cut. Moves are
+  // 66 crossings apart, so more than an orbit of frames follows each cut.
   foreach (amounts[i]) begin
     timing.accepts_on = 0;
     wait_crossings(3);
@@ -105,7 +114,7 @@ task automatic test_phase_move_run();
                    timing.accepts_sent - taken_before, timing.close_drops - drops_before));
     gt.arm();
     timing.accepts_on = 1;
-    wait_crossings(12);
+    wait_crossings(40);
   end
   if (timing.close_drops != 6) begin
     fail($sformatf("%0d accepts expected to be dropped as too close, planned 6",
@@ -227,4 +236,60 @@ task automatic test_orbit_length_phase();
   end
   wait_crossings(20);
   reg_expect(STATUS_ADDR, 32'(RUN_IDLE), 32'h3);
+endtask
+
+// ----------------------------------------------------------------------------
+// ALIGN_LATENCY changes while crossings flow
+// ----------------------------------------------------------------------------
+// A lower ALIGN_LATENCY moves T0 of the first crossing after the copy closer
+// than nine cycles to the one before it, and a higher one moves it further
+// away. The reference model leaves out the crossings in flight at each copy and
+// compares every later frame, its sums included, up to the next change.
+// Every value from 28 to 34 serves skews of 0 to 16, so one read of a crossing
+// at either value finds its frame. With counters set, every lane counter must
+// read 0 after each change.
+task automatic test_align_latency_change(bit counters);
+  int latencies[4] = '{28, 31, 29, 34};
+  phy.random_skews();
+  write_thresholds();
+  write_trig(0);
+  write_calibration(16);
+  reg_write(ALIGN_LATENCY_ADDR, 32'd34);
+  reg_write(READOUT_WINDOW_ADDR, 32'h5);
+  follow_min = FOLLOW_FRAMES;
+  start_crossings(64);
+  wait_crossings(20);
+  check_lanes_locked();
+  if (counters) reg_write(CONTROL_ADDR, 32'(1) << CONTROL_CLEAR_BIT);
+
+  // One change per orbit pair, written ten crossings after a boundary
+  foreach (latencies[i]) begin
+    wait_boundary();
+    wait_crossings(10);
+    reg_write(ALIGN_LATENCY_ADDR, 32'(latencies[i]));
+    wait_boundary();
+    note($sformatf("ALIGN_LATENCY %0d copied at crossing %0d", latencies[i],
+                   timing.crossings - 1));
+    if (timing.active.align_latency != 6'(latencies[i]))
+      fail("testbench did not copy ALIGN_LATENCY at the boundary after the write");
+
+    // Counters of this change alone
+    if (counters) begin
+      wait_crossings(10);
+      check_lanes_locked();
+      check_lane_counters_zero();
+      reg_write(CONTROL_ADDR, 32'(1) << CONTROL_CLEAR_BIT);
+    end
+  end
+
+  // A run after the last change, with accepts whose records the model compares
+  start_run();
+  ro.ready_percent          = 70;
+  timing.accept_denominator = 20;
+  timing.accepts_on         = 1;
+  wait_crossings(150);
+  timing.accepts_on = 0;
+  drain_readout();
+  check_readout_counters(0);
+  stop_run();
 endtask

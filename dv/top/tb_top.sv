@@ -100,6 +100,7 @@ module tb_top;
   bit           started;
   int           reset_edges;
   longint       events_at_clear;
+  int           follow_min;
   bit           handled;
 
   // --------------------------------------------------------------------------
@@ -222,6 +223,7 @@ module tb_top;
     $fdisplay(fd, "check_from=%0d", gt.first_checked);
     $fdisplay(fd, "end_cycle=%0d", cycle);
     if ($test$plusargs("tower_log")) $fdisplay(fd, "tower_log=1");
+    if (follow_min > 0) $fdisplay(fd, "follow_min=%0d", follow_min);
     if (gt.latency >= 0) $fdisplay(fd, "latency=%0d", gt.latency);
     else $fdisplay(fd, "latency=none");
     $fclose(fd);
@@ -319,7 +321,7 @@ module tb_top;
       "accuracy": max_cycles = 120000;
       "corners": max_cycles = 40000;
       "relock_verify": max_cycles = 30000;
-      "relock_lower": max_cycles = 20000;
+      "relock_lower", "relock_lower_counts": max_cycles = 20000;
       "esums_clamp": max_cycles = 30000;
       default: begin
         if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
@@ -350,6 +352,7 @@ module tb_top;
       "corners":        scenario.test_corners();
       "relock_verify":  scenario.test_relock_verify();
       "relock_lower":   scenario.test_relock_lower();
+      "relock_lower_counts": scenario.test_relock_lower_counts();
       "esums_clamp":    scenario.test_esums_clamp();
       default: begin
         scenario.run_spy_test(test_name, handled);

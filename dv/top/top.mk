@@ -15,6 +15,7 @@ TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accur
 TOP_TEST_NAMES += spy_default playback_default playback_reset spy_overwrite spy_crc_lane \
                   spy_arming prdata relock_verify relock_lower esums_clamp
 TOP_TEST_NAMES += phase_move_run run_edge_accept orbit_length_phase
+TOP_TEST_NAMES += relock_lower_counts align_latency_change align_latency_counters
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
@@ -49,6 +50,10 @@ TOP_CONFIG_run_edge_accept    := small
 TOP_CONFIG_orbit_length_phase := small
 TOP_ARGS_orbit_length_phase   := +pclk_same
 TOP_ARGS_playback_reset   := +pclk_same
+TOP_CONFIG_relock_lower_counts := small
+TOP_ARGS_relock_lower_counts   := +pclk_same
+TOP_CONFIG_align_latency_change   := small
+TOP_CONFIG_align_latency_counters := small
 
 .PHONY: top-build $(TOP_TESTS)
 
