@@ -339,7 +339,7 @@ cycle before the boundary was judged with the old value and the frame ending
 seven cycles after it with the new one, so no frame of these lanes ends between
 the two. The lanes are listed
 below, with crossings counted from the crossing at the boundary and the lock
-frames seen at seed 1.
+frames seen, which are the same at seeds 1 to 12.
 
 .. table:: Lanes of top-relock_lower_counts
 
@@ -546,24 +546,40 @@ lanes are disabled and orbit markers stop after the first one, because the
 testbench cannot know the crossing from which its own BCN should follow the
 new length.
 
-The three tests were run with ``SEED=1`` and ``SEED=2``, with the results
+``top-run_edge_accept`` and ``top-orbit_length_phase`` were run with
+``SEED=1`` and ``SEED=2``, ``top-phase_move_run`` with ``SEED=1`` to ``SEED=3``
+and the two ALIGN_LATENCY tests with ``SEED=1`` to ``SEED=5``, with the results
 below.
 
-.. table:: Results of the crossing timing tests (seeds 1 and 2)
+.. table:: Results of the crossing timing tests
 
-   ============================  ======  ==========================================================
-   Make target                   Result  Finding
-   ============================  ======  ==========================================================
-   ``top-phase_move_run``        pass    39 accepts, 33 taken and 6 dropped for their spacing, as
-                                         RO_LOST shows. The cut crossings give no frame, and the
-                                         records and header labels of their rows (4 at seed 1)
-                                         are left out.
-   ``top-run_edge_accept``       pass    The accept of the crossing that enters RUNNING is taken
-                                         and that of the crossing that leaves STOPPING is not.
-   ``top-orbit_length_phase``    pass    790 frames compared. Every ORBIT_LENGTH write spans 15
-                                         cycles from the setup phase to PREADY, so two or three
-                                         crossing starts lie inside it.
-   ============================  ======  ==========================================================
+   ==============================  ======  ========================================================
+   Make target                     Result  Finding
+   ==============================  ======  ========================================================
+   ``top-phase_move_run``          pass    45 accepts at seed 1, 39 taken and 6 dropped for their
+                                           spacing, as RO_LOST shows. The cut crossings give no
+                                           frame, and the records and header labels of their rows
+                                           are left out. 66 frames are compared after each of the
+                                           first seven cuts and 380 after the last, 24 to 162 of
+                                           them with HT above 0, with an orbit boundary in each
+                                           span.
+   ``top-run_edge_accept``         pass    The accept of the crossing that enters RUNNING is taken
+                                           and that of the crossing that leaves STOPPING is not.
+   ``top-orbit_length_phase``      pass    790 frames compared. Every ORBIT_LENGTH write spans 15
+                                           cycles from the setup phase to PREADY, so two or three
+                                           crossing starts lie inside it.
+   ``top-align_latency_change``    fail    Passes at seeds 1, 2, 4 and 5, with 115 frames compared
+                                           after each of the first four changes and 315 after the
+                                           last at seed 1. At each lower value one crossing in
+                                           flight at the copy gives no output frame, so frames 12
+                                           and 16 cycles apart appear where 3 and 7 would keep the
+                                           latency. At seed 3 two lanes fail a crossing that
+                                           starts after the first copy, as the known-issues list
+                                           describes.
+   ``top-align_latency_counters``  fail    LANE_BCN reads 1 on all eight lanes after the copy
+                                           from 29 to 34, at every seed. Every counter reads 0
+                                           after the other three copies.
+   ==============================  ======  ========================================================
 
 Before the readout dropped close accepts, ``top-phase_move_run`` stopped at the
 design assertion ``job_done_before_accept_a``, and run past it every later
