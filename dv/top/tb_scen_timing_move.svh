@@ -22,12 +22,12 @@ endfunction
 task automatic run_timing_move_test(string name, output bit found);
   found = 1;
   case (name)
-    "phase_move_run":     test_phase_move_run();
-    "run_edge_accept":    test_run_edge_accept();
-    "orbit_length_phase": test_orbit_length_phase();
-    "align_latency_change": test_align_latency_change(0);
+    "phase_move_run":         test_phase_move_run();
+    "run_edge_accept":        test_run_edge_accept();
+    "orbit_length_phase":     test_orbit_length_phase();
+    "align_latency_change":   test_align_latency_change(0);
     "align_latency_counters": test_align_latency_change(1);
-    default:              found = 0;
+    default:                  found = 0;
   endcase
 endtask
 

@@ -339,21 +339,21 @@ module tb_top;
 
     scenario.release_resets();
     case (test_name)
-      "smoke", "small": scenario.test_smoke();
-      "lanes":          scenario.test_lanes();
-      "bcn_offset":     scenario.test_bcn_offset();
-      "readout":        scenario.test_readout();
-      "soak":           scenario.test_soak(0, 100000);
-      "soak_dense":     scenario.test_soak(1, 4096);
-      "derand_full":    scenario.test_derand_full();
-      "timing":         scenario.test_timing();
-      "resets":         scenario.test_resets();
-      "accuracy":       scenario.test_accuracy();
-      "corners":        scenario.test_corners();
-      "relock_verify":  scenario.test_relock_verify();
-      "relock_lower":   scenario.test_relock_lower();
+      "smoke", "small":      scenario.test_smoke();
+      "lanes":               scenario.test_lanes();
+      "bcn_offset":          scenario.test_bcn_offset();
+      "readout":             scenario.test_readout();
+      "soak":                scenario.test_soak(0, 100000);
+      "soak_dense":          scenario.test_soak(1, 4096);
+      "derand_full":         scenario.test_derand_full();
+      "timing":              scenario.test_timing();
+      "resets":              scenario.test_resets();
+      "accuracy":            scenario.test_accuracy();
+      "corners":             scenario.test_corners();
+      "relock_verify":       scenario.test_relock_verify();
+      "relock_lower":        scenario.test_relock_lower();
       "relock_lower_counts": scenario.test_relock_lower_counts();
-      "esums_clamp":    scenario.test_esums_clamp();
+      "esums_clamp":         scenario.test_esums_clamp();
       default: begin
         scenario.run_spy_test(test_name, handled);
         if (!handled) scenario.run_timing_move_test(test_name, handled);
