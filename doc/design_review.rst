@@ -17,7 +17,8 @@ formal proof and by layout. Row C1 was found by a review of the calibration
 table on gated clocks, of the carry-save energy sums, of the common FIFO and of
 the unit timing constants of the top level, which found no other fault. Rows
 D1 to D5 were found by a later review of the RTL against the specification,
-with probes, and row V3 by a deeper bound of the bridge proof. The table gives
+with probes, row D6 by a top-level test of ALIGN_LATENCY copies written from the
+specification, and row V3 by a deeper bound of the bridge proof. The table gives
 the severity of each finding, the fix now in the design or the reason for none,
 and the make target that covers it. Every finding has a covering test or run.
 
@@ -150,6 +151,11 @@ and the make target that covers it. Every finding has a covering test or run.
      - An ORBIT_LENGTH change that reaches its register in the cycle before a crossing start acts one crossing late (BCN 500 instead of 0 after a change from 3564 to 100 at BCN 499).
      - Between crossings the wrap is compared with ORBIT_LENGTH itself rather than a copy one cycle older.
      - unit-ctrl (the change landed at every cycle of a crossing)
+   * - D6
+     - Medium
+     - A copy that raises ALIGN_LATENCY moves the decision tap of the aligner past crossings already decided at the old tap, so each of them is read a second time. Every locked lane counts a crossing-number error, and a later crossing can show lanes failed (copy from 29 to 34).
+     - Each crossing carries a done flag down the decision line, and a crossing is decided only once. The specification now says which crossing a lowered ALIGN_LATENCY leaves without a frame (Interface, section 5.3).
+     - top-align_latency_counters, top-align_latency_change
    * - V3
      - Medium
      - A core reset that asserts just after the acknowledge of a served read has crossed to the APB half clears the read data and error of the core half before the APB half samples them, so the read ends with PREADY, no PSLVERR and PRDATA 0.

@@ -266,6 +266,13 @@ w cycles later. The cycle in which word 8 leaves the aligner is T0 of that
 crossing, the reference for the latency of section 7.3. ALIGN_LATENCY must lie
 in 28 to 34, which covers skews of 0 to 16 cycles.
 
+A copy (section 11.2) that raises ALIGN_LATENCY reads every crossing once. A
+copy that lowers it can leave one crossing in flight at the copy without an
+output frame, because the next read starts less than nine cycles after the one
+in progress or the tap has already passed a crossing not yet read. The records
+of that crossing's sequence number are then undefined until that row is written
+again, as after a phase move (section 3.1).
+
 The read of crossing n, whose phase-0 cycle is c, sees every word presented at
 the inputs up to and including cycle c + ALIGN_LATENCY - 4. A frame is being
 received at the read when its word 4, but not its word 8, has been presented by

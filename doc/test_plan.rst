@@ -578,18 +578,19 @@ below.
    ``top-orbit_length_phase``      pass    790 frames compared. Every ORBIT_LENGTH write spans 15
                                            cycles from the setup phase to PREADY, so two or three
                                            crossing starts lie inside it.
-   ``top-align_latency_change``    fail    Passes at seeds 1, 2, 4 and 5, with 115 frames compared
-                                           after each of the first four changes and 315 after the
-                                           last at seed 1. At each lower value one crossing in
-                                           flight at the copy gives no output frame, so frames 12
-                                           and 16 cycles apart appear where 3 and 7 would keep the
-                                           latency. At seed 3 two lanes fail a crossing that
-                                           starts after the first copy, as the known-issues list
-                                           describes.
-   ``top-align_latency_counters``  fail    LANE_BCN reads 1 on all eight lanes after the copy
-                                           from 29 to 34, at every seed. Every counter reads 0
-                                           after the other three copies.
+   ``top-align_latency_change``    pass    115 frames compared after each of the first four
+                                           changes and 315 after the last at seed 1. At each lower
+                                           value one crossing in flight at the copy gives no
+                                           output frame, so frames 12 and 16 cycles apart appear
+                                           where 3 and 7 would keep the latency.
+   ``top-align_latency_counters``  pass    Every lane counter reads 0 after every copy.
    ==============================  ======  ========================================================
+
+Before the aligner marked the crossings that it had decided, a copy that raised
+ALIGN_LATENCY decided the crossings between the old and the new tap a second
+time. ``top-align_latency_counters`` then read LANE_BCN 1 on all eight lanes
+after the copy from 29 to 34 at every seed, and ``top-align_latency_change``
+failed two lanes of a later crossing at seed 3.
 
 Before the readout dropped close accepts, ``top-phase_move_run`` stopped at the
 design assertion ``job_done_before_accept_a``, and run past it every later

@@ -87,6 +87,7 @@ module dbk_link_align
   // Decision delay
   // ==========================================================================
   logic                        delay_valid_q     [DELAY_STAGES];
+  logic                        delay_done_q      [DELAY_STAGES];
   logic        [TAG_IDX_W-1:0] delay_idx_q       [DELAY_STAGES];
   int unsigned                 tap;
   logic                        decide_q;
@@ -95,22 +96,29 @@ module dbk_link_align
 
   assign tap = int'(align_latency_i) - DECISION_LEAD;
 
+  // A copy that raises ALIGN_LATENCY moves the tap down the line past crossings
+  // that were decided at the old tap. The done flag travels with each crossing,
+  // so that it is decided once.
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < DELAY_STAGES; s++) begin
         delay_valid_q[s] <= 1'b0;
+        delay_done_q[s]  <= 1'b0;
         delay_idx_q[s]   <= '0;
       end
       decide_q     <= 1'b0;
       decide_idx_q <= '0;
     end else begin
       delay_valid_q[0] <= xing_start_i;
+      delay_done_q[0]  <= 1'b0;
       delay_idx_q[0]   <= tag_wr_q;
       for (int s = 1; s < DELAY_STAGES; s++) begin
         delay_valid_q[s] <= delay_valid_q[s-1];
+        delay_done_q[s]  <= delay_done_q[s-1] || (delay_valid_q[s-1] && (tap == s - 1));
         delay_idx_q[s]   <= delay_idx_q[s-1];
       end
-      decide_q     <= delay_valid_q[tap];
+      decide_q     <= delay_valid_q[tap] && !delay_done_q[tap];
       decide_idx_q <= delay_idx_q[tap];
     end
   end
@@ -206,6 +214,8 @@ module dbk_link_align
               rst_ni)
   `DBK_ASSERT(read_follows_decision_a, decide_q |=> read_active_q && (read_word_q == '0), clk_i,
               rst_ni)
+  `DBK_ASSERT(done_after_tap_a, delay_done_q[tap] |-> delay_valid_q[tap], clk_i, rst_ni)
   `DBK_COVER(playback_bcn_c, pb_active_i && pb_bcn_valid_i, clk_i, rst_ni)
+  `DBK_COVER(second_decision_skipped_c, delay_valid_q[tap] && delay_done_q[tap], clk_i, rst_ni)
 
 endmodule
