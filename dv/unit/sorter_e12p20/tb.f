@@ -3,5 +3,7 @@
 +define+DBK_NUM_OBJECTS=12
 -f rtl/sorter/sorter.f
 dv/unit/sorter/tb_sorter_shape.sv
+dv/unit/sorter/tb_sorter_sizes.sv
 dv/unit/sorter_e12p20/tb_sorter_e12p20.sv
+dv/formal/dbk_sort_rank_pkg.sv
 dv/formal/dbk_sorter_sva.sv
