@@ -133,6 +133,7 @@ layout document. The others are listed under known issues.
 | `dbk_out_fmt` (output frame formatter) | 10,505 | 1607.4 / 1954.1 ps | 48.2 / 19.7 ps | `make pnr-dbk_out_fmt` |
 | `dbk_egamma_cut` (e/gamma hadronic veto, isolation and candidates) | 10,807 | 964.6 / 1630.0 ps | 31.8 / 25.5 ps | `make pnr-dbk_egamma_cut` |
 | `dbk_egamma_row` (e/gamma quantities of one array row) | 6,786 | 1097.4 / 1703.8 ps | 99.6 / 49.7 ps | `make pnr-dbk_egamma_row` |
+| `dbk_readout` (latency buffer, derandomizer and readout, with its 15 RAM macros) | 29,883 | 1204.6 / 1696.1 ps | 35.4 / 17.1 ps | `make pnr-dbk_readout` |
 
 The synthesized small-build netlist of commit 9a029e9, before the later fixes to the readout, the lane receiver, the register bridge and the crossing-number wrap, with its 390 clock
 gates, started from X in Icarus, left reset with every control output known
@@ -150,7 +151,7 @@ data corruption, hang or missing feature.
 
 ## Known issues
 
-- `make pnr` fails, so the block is not released. 21 of the 35 blocks have complete layouts of the current RTL (the table above, less `dbk_ctrl` and `dbk_lane_rx`). `dbk_ctrl` and `dbk_lane_rx` changed after their layouts (the crossing-number wrap, the register bridge and the candidate words), so their rows are of the earlier RTL and they are laid out again. `dbk_top_glue` changed in an assertion only, which synthesis leaves out. The first attempt at `dbk_egamma_sums` routed every net with positive slack but kept two spacing violations between the `clk_i` pin and its neighbours on the die edge, where the pins stand on every track. The layouts run at most three at a time with expected router peaks adding to at most 16 GB, and the blocks still to run are `dbk_readout`, `dbk_tower_cal_bank` and the sub-blocks of the calibration, e/gamma and jet finders and of the link receiver. The first layout of `dbk_readout` on its fixed core of five macro columns routed every net with no DRC violation and positive setup slack in 70 minutes at a router peak of 14.6 GB, but missed hold by 18.5 ps on the record ports into the latency-buffer macros, and runs again with a hold margin. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
+- `make pnr` fails, so the block is not released. 22 of the 35 blocks have complete layouts of the current RTL (the table above, less `dbk_ctrl` and `dbk_lane_rx`). `dbk_ctrl` and `dbk_lane_rx` changed after their layouts (the crossing-number wrap, the register bridge and the candidate words), so their rows are of the earlier RTL and they are laid out again. `dbk_top_glue` changed in an assertion only, which synthesis leaves out. The first attempt at `dbk_egamma_sums` routed every net with positive slack but kept two spacing violations between the `clk_i` pin and its neighbours on the die edge, where the pins stand on every track. The layouts run at most three at a time with expected router peaks adding to at most 16 GB, and the blocks still to run are `dbk_tower_cal_bank` and the sub-blocks of the calibration, e/gamma and jet finders and of the link receiver. `dbk_readout` is laid out on a fixed core of five macro columns with a hold margin of 40 ps, at a router peak of 14.8 GB. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
