@@ -110,11 +110,9 @@ layout document. The others are listed under known issues.
 
 | Block (small build) | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
-| `dbk_ctrl` (RTL before the bridge and crossing-number fixes) | 4,009 | 1250.1 / 1782.9 ps | 38.5 / 26.8 ps | `make pnr-dbk_ctrl` |
 | `dbk_tower_cal_layer` (one layer of one tower slot) | 670 | 1658.6 / 1962.0 ps | 38.9 / 36.8 ps | `make pnr-dbk_tower_cal_layer` |
 | `dbk_sorter`, jet instance | 626 | 1646.9 / 1966.8 ps | 79.1 / 51.7 ps | `make pnr-dbk_sorter_jet` |
 | `dbk_sorter`, cluster instance | 6,858 | 870.6 / 1623.8 ps | 42.3 / 31.2 ps | `make pnr-dbk_sorter_eg` |
-| `dbk_lane_rx` (one lane receiver with its register-file macro, RTL before the candidate-word fix) | 4,108 | 1381.1 / 1846.3 ps | 50.6 / 16.6 ps | `make pnr-dbk_lane_rx` |
 | `dbk_tower_cal_port` (request and response of the calibration table) | 1,458 | 1715.2 / 1998.7 ps | 68.4 / 35.8 ps | `make pnr-dbk_tower_cal_port` |
 | `dbk_tower_cal_ctrl` (calibration control pipeline) | 1,110 | 1925.6 / 2091.2 ps | 37.5 / 27.0 ps | `make pnr-dbk_tower_cal_ctrl` |
 | `dbk_link_select` (link or playback select) | 2,612 | 1001.1 / 1384.6 ps | 135.0 / 102.4 ps | `make pnr-dbk_link_select` |
@@ -134,6 +132,9 @@ layout document. The others are listed under known issues.
 | `dbk_egamma_cut` (e/gamma hadronic veto, isolation and candidates) | 10,807 | 964.6 / 1630.0 ps | 31.8 / 25.5 ps | `make pnr-dbk_egamma_cut` |
 | `dbk_egamma_row` (e/gamma quantities of one array row) | 6,786 | 1097.4 / 1703.8 ps | 99.6 / 49.7 ps | `make pnr-dbk_egamma_row` |
 | `dbk_readout` (latency buffer, derandomizer and readout, with its 15 RAM macros) | 29,883 | 1204.6 / 1696.1 ps | 35.4 / 17.1 ps | `make pnr-dbk_readout` |
+| `dbk_ctrl` (timing, run states, APB bridge and register bus) | 4,101 | 1290.4 / 1798.6 ps | 36.3 / 28.7 ps | `make pnr-dbk_ctrl` |
+| `dbk_lane_rx` (one lane receiver with its register-file macro) | 4,009 | 1477.4 / 1866.8 ps | 56.0 / 16.3 ps | `make pnr-dbk_lane_rx` |
+| `dbk_tower_cal_assemble` (assembly buffer and stream register of a lane) | 3,590 | 1576.0 / 1920.6 ps | 90.7 / 43.3 ps | `make pnr-dbk_tower_cal_assemble` |
 
 The synthesized small-build netlist of commit 9a029e9, before the later fixes to the readout, the lane receiver, the register bridge and the crossing-number wrap, with its 390 clock
 gates, started from X in Icarus, left reset with every control output known
@@ -151,7 +152,7 @@ data corruption, hang or missing feature.
 
 ## Known issues
 
-- `make pnr` fails, so the block is not released. 22 of the 35 blocks have complete layouts of the current RTL (the table above, less `dbk_ctrl` and `dbk_lane_rx`). `dbk_ctrl` and `dbk_lane_rx` changed after their layouts (the crossing-number wrap, the register bridge and the candidate words), so their rows are of the earlier RTL and they are laid out again. `dbk_top_glue` changed in an assertion only, which synthesis leaves out. The first attempt at `dbk_egamma_sums` routed every net with positive slack but kept two spacing violations between the `clk_i` pin and its neighbours on the die edge, where the pins stand on every track. The layouts run at most three at a time with expected router peaks adding to at most 16 GB, and the blocks still to run are `dbk_tower_cal_bank` and the sub-blocks of the calibration, e/gamma and jet finders and of the link receiver. `dbk_readout` is laid out on a fixed core of five macro columns with a hold margin of 40 ps, at a router peak of 14.8 GB. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
+- `make pnr` fails, so the block is not released. 25 of the 35 blocks have complete layouts of the current RTL (the table above). `dbk_top_glue` changed in an assertion only, which synthesis leaves out. The first attempt at `dbk_egamma_sums` routed every net with positive slack but kept two spacing violations between the `clk_i` pin and its neighbours on the die edge, where the pins stand on every track. The layouts run at most three at a time with expected router peaks adding to at most 16 GB, and the blocks still to run are `dbk_tower_cal_bank` and the sub-blocks of the calibration, e/gamma and jet finders and of the link receiver. `dbk_readout` is laid out on a fixed core of five macro columns with a hold margin of 40 ps, at a router peak of 14.8 GB. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
