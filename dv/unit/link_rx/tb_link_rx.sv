@@ -302,7 +302,7 @@ module tb_link_rx;
   // Fills pins and crossings for one phase and returns its last crossing
   function automatic int schedule_phase(input int crossings, input int orbit_length,
                                         input int bcn_start, input bit playback,
-                                        input bit frames = 1);
+                                        input bit frames = 1, input bit reads = 1);
     int base;
     base = cyc + PHASE_LEAD;
     for (int k = 0; k < crossings; k++) begin
@@ -322,7 +322,7 @@ module tb_link_rx;
       play_tag                          = 8'h40 + 8'(k % 16);
       xing_expect[n]                    = playback ? play_tag : bcn[7:0];
       start_at[c+1]                     = n + 1;
-      read_at[c+active.align_latency-3] = n + 1;
+      if (reads) read_at[c+active.align_latency-3] = n + 1;
       if (playback) begin
         if (k % 2 == 1) pb_bcn_at[c+1] = 32'(play_tag) + 1;
         else pb_bcn_at[c+1+$urandom_range(1, 7)] = 32'(play_tag) + 1;
@@ -715,6 +715,106 @@ module tb_link_rx;
   endfunction
 
   // ==========================================================================
+  // Frame collector for ALIGN_LATENCY copies
+  // ==========================================================================
+  // While copies move the tap the read cycle of a crossing is not fixed, so
+  // output frames are collected by tag and judged after the phase.
+  localparam int MAX_COPIES = 32;
+
+  bit copy_watch;
+  int copy_first;
+  int copy_last;
+  int copy_count;
+  int copy_cycle    [MAX_COPIES];
+  int copy_from     [MAX_COPIES];
+  int copy_to       [MAX_COPIES];
+  int got_count     [HISTORY];
+  int got_latency   [HISTORY];
+  int got_n;
+  int got_word;
+  int got_start;
+  bit got_clean;
+  int truncated;
+
+  function automatic int crossing_of_tag(input xing_tag_t tag);
+    for (int n = copy_first; n <= copy_last; n++) begin
+      if (xing_tags[n] == tag) return n;
+    end
+    return -1;
+  endfunction
+
+  function automatic void collect_outputs();
+    int w;
+    checks++;
+    if (align_valid !== 1'b1) begin
+      if (align_valid !== 1'b0) begin
+        $display("ERROR cycle %0d: align_valid %b during copies", cyc, align_valid);
+        errors++;
+      end else if (got_n >= 0) begin
+        $display("ERROR cycle %0d: crossing %0d stopped after word %0d", cyc, got_n, got_word);
+        errors++;
+        got_n = -1;
+      end
+      return;
+    end
+    w = int'(align_word);
+
+    // A word 0 ends any frame in progress
+    if (w == 0) begin
+      if (got_n >= 0) truncated++;
+      got_n     = crossing_of_tag(align_tag);
+      got_start = cyc;
+      got_clean = 1;
+      if (got_n < 0) begin
+        $display("ERROR cycle %0d: tag %h of no crossing in flight", cyc, align_tag);
+        errors++;
+        return;
+      end
+    end else if (got_n < 0) begin
+      return;
+    end else if (w != got_word + 1) begin
+      $display("ERROR cycle %0d: crossing %0d word %0d after word %0d", cyc, got_n, w, got_word);
+      errors++;
+      got_clean = 0;
+    end
+    got_word = w;
+
+    if (align_tag !== xing_tags[got_n]) begin
+      $display("ERROR cycle %0d: crossing %0d tag %h, expected %h", cyc, got_n, align_tag,
+               xing_tags[got_n]);
+      errors++;
+      got_clean = 0;
+    end
+    for (int l = 0; l < NL; l++) begin
+      if (align_data[l] !== sent[got_n%HISTORY][l][w]) begin
+        $display("ERROR cycle %0d: crossing %0d lane %0d word %0d data %h, expected %h", cyc,
+                 got_n, l, w, align_data[l], sent[got_n%HISTORY][l][w]);
+        errors++;
+        got_clean = 0;
+      end
+    end
+    if (align_last !== (w == WORDS - 1)) begin
+      $display("ERROR cycle %0d: crossing %0d word %0d last %b", cyc, got_n, w, align_last);
+      errors++;
+      got_clean = 0;
+    end
+
+    // Every lane is locked and good, so the mask must be clear
+    if (w == WORDS - 1) begin
+      if (align_fail !== '0) begin
+        $display("ERROR cycle %0d: crossing %0d fail mask %h, expected 0", cyc, got_n, align_fail);
+        errors++;
+        got_clean = 0;
+      end
+      if (got_clean) begin
+        got_count[got_n%HISTORY]++;
+        got_latency[got_n%HISTORY] = got_start - xing_cycle[got_n];
+      end
+      got_n = -1;
+    end
+  endfunction
+
+  // ==========================================================================
   // Cycle driver
   // ==========================================================================
   task automatic drive_cycle();
@@ -776,7 +876,8 @@ module tb_link_rx;
     cyc = 0;
     forever begin
       @(negedge clk);
-      if (rst_n) check_outputs();
+      if (rst_n && copy_watch) collect_outputs();
+      else if (rst_n) check_outputs();
       drive_cycle();
       @(posedge clk);
       cyc++;
@@ -954,6 +1055,127 @@ module tb_link_rx;
   endtask
 
   // ==========================================================================
+  // ALIGN_LATENCY copies with crossings in flight
+  // ==========================================================================
+  localparam int COPY_SPACING = 6;
+
+  task automatic align_copy_tests();
+    config_t cfg;
+    int      targets[$];
+    int      raises;
+    int      lowers;
+    int      missing[MAX_COPIES];
+    int      settle;
+
+    // Every step from +1 to +6 and -1 to -6 between 28 and 34
+    targets = '{34, 28, 33, 28, 32, 28, 31, 28, 30, 28, 29, 28,
+                34, 28, 34, 29, 34, 30, 34, 31, 34, 32, 34, 33, 34};
+    clear_counters();
+    cfg = shadow;
+    cfg.align_latency = ALIGN_LATENCY_MIN;
+    write_config(cfg);
+    commit();
+
+    clear_plan();
+    random_skews();
+    for (int n = 0; n < HISTORY; n++) got_count[n] = 0;
+    got_n      = -1;
+    got_word   = 0;
+    truncated  = 0;
+    copy_count = targets.size();
+    copy_first = num_xing;
+    copy_last  = schedule_phase(COPY_SPACING * (copy_count + 1) + 4, 3564, 2400, 0, 1, 0);
+    copy_watch = 1;
+
+    // Copies at every phase of the crossing for raises and lowers alike
+    raises = 0;
+    lowers = 0;
+    for (int j = 0; j < copy_count; j++) begin
+      int offset;
+      copy_from[j] = shadow.align_latency;
+      copy_to[j]   = targets[j];
+      if (copy_to[j] > copy_from[j]) begin
+        offset = (4 * raises) % 9;
+        raises++;
+      end else begin
+        offset = (4 * lowers + 2) % 9;
+        lowers++;
+      end
+      copy_cycle[j] = xing_cycle[copy_first+COPY_SPACING*(j+1)] + offset;
+      while (j > 0 && cyc <= copy_cycle[j-1]) @(negedge clk);
+      expect_write(ALIGN_LATENCY_ADDR, 32'(copy_to[j]), 4'hF, 0);
+      shadow.align_latency = copy_to[j];
+      if (cyc + 2 >= copy_cycle[j]) begin
+        $display("ERROR testbench: write for copy %0d ends at cycle %0d, copy at %0d", j, cyc,
+                 copy_cycle[j]);
+        errors++;
+      end
+      commit_at[copy_cycle[j]] = 1'b1;
+    end
+    settle = xing_cycle[copy_last] + ALIGN_LATENCY_MAX + SKEW_MAX + WORDS + 4;
+    while (cyc < settle) @(negedge clk);
+    copy_watch = 0;
+
+    // Judge each crossing against the copy it was in flight at
+    for (int j = 0; j < copy_count; j++) missing[j] = 0;
+    for (int n = copy_first; n <= copy_last; n++) begin
+      int c;
+      int flight;
+      int latency;
+      c       = xing_cycle[n];
+      flight  = -1;
+      latency = ALIGN_LATENCY_MIN;
+      for (int j = 0; j < copy_count; j++) begin
+        if (copy_cycle[j] < c) latency = copy_to[j];
+        if (copy_cycle[j] >= c && copy_cycle[j] <= c + copy_from[j] + WORDS) flight = j;
+      end
+      checks++;
+      if (got_count[n%HISTORY] > 1) begin
+        $display("ERROR crossing %0d delivered %0d times", n, got_count[n%HISTORY]);
+        errors++;
+      end else if (got_count[n%HISTORY] == 0) begin
+        if (flight >= 0 && copy_to[flight] < copy_from[flight]) begin
+          missing[flight]++;
+        end else begin
+          $display("ERROR crossing %0d not delivered (copy %0d in flight)", n, flight);
+          errors++;
+        end
+      end else if (flight >= 0) begin
+        if (got_latency[n%HISTORY] != copy_from[flight] &&
+            got_latency[n%HISTORY] != copy_to[flight]) begin
+          $display("ERROR crossing %0d latency %0d across the copy from %0d to %0d", n,
+                   got_latency[n%HISTORY], copy_from[flight], copy_to[flight]);
+          errors++;
+        end
+      end else if (got_latency[n%HISTORY] != latency) begin
+        $display("ERROR crossing %0d latency %0d, expected %0d", n, got_latency[n%HISTORY],
+                 latency);
+        errors++;
+      end
+    end
+    for (int j = 0; j < copy_count; j++) begin
+      checks++;
+      if (missing[j] > 1) begin
+        $display("ERROR copy from %0d to %0d lost %0d crossings", copy_from[j], copy_to[j],
+                 missing[j]);
+        errors++;
+      end
+    end
+
+    // Every lane stays locked and counts nothing
+    for (int l = 0; l < NL; l++) begin
+      checks++;
+      if (m_state[l] != LOCKED || m_count[l][ST_BCN] != 0 || m_count[l][ST_ALIGN] != 0) begin
+        $display("ERROR model: lane %0d state %0d after the copies", l, m_state[l]);
+        errors++;
+      end
+    end
+    check_lane_registers("ALIGN_LATENCY copies");
+    $display("[%0d] ALIGN_LATENCY copies: %0d copies, %0d frames cut, %0d crossings lost", cyc,
+             copy_count, truncated, missing.sum());
+  endtask
+
+  // ==========================================================================
   // Register map test
   // ==========================================================================
   task automatic register_tests();
@@ -1051,6 +1273,7 @@ module tb_link_rx;
     shadow = reset_config();
     active = shadow;
     model_reset();
+    copy_watch = 0;
     reg_req = '0;
     rst_n   = 1'b0;
     for (int t = 0; t < 5; t++) reset_at[t] = 1'b1;
@@ -1257,6 +1480,9 @@ module tb_link_rx;
     check_lane_registers("lock after reset");
     clear_counters();
     check_lane_registers("counters cleared");
+
+    // Copies of ALIGN_LATENCY while crossings flow
+    align_copy_tests();
 
     // Crossings with no frames: every lane drops lock, then its unlocked
     // counter saturates
