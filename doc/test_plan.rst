@@ -537,6 +537,17 @@ lane that is locked and receives good frames can only be good. The reference mod
 status for those crossings, so ``top-align_latency_counters`` makes the exact
 check in the testbench.
 
+``unit-link_rx`` copies ALIGN_LATENCY 25 times while crossings flow, across 28
+to 34 with every step from +1 to +6 and from -1 to -6, at every phase of the
+crossing for raises and for lowers. Its frames are collected by tag, because
+the read cycle of a crossing in flight at a copy is left open. Every crossing
+must be delivered at most once, with its own tag, the words sent and no failed
+lane, at the old or the new latency if it was in flight at the copy and at the
+latency in force otherwise. Around a raise every crossing must be delivered,
+around a lower at most one may be missing, and every lane counter must read 0
+after the copies. With ``SEED=1`` the test passes, and each of the 12 lowers
+leaves out exactly one crossing (7 cut by the next read and 5 never read).
+
 In ``top-phase_move_run`` the link frames keep their own grid when the strobe is
 advanced, so they fall behind the new phase by the sum of the advances modulo
 nine. The lane skews of 0 to 8 keep that within the 16 cycles that every

@@ -310,18 +310,18 @@ module tb_link_rx;
       int         c;
       int         bcn;
       logic [7:0] play_tag;
-      n                                 = num_xing++;
-      c                                 = base + 9 * k;
-      bcn                               = (bcn_start + k) % orbit_length;
-      xing_cycle[n]                     = c;
-      xing_tags[n].bcn                  = BCN_W'(bcn);
-      xing_tags[n].orbit                = ORBIT_W'($urandom);
-      xing_tags[n].seq                  = SEQ_W'(n);
-      xing_latency[n]                   = active.align_latency;
-      xing_all_good[n]                  = (k < MAX_PHASE) && must_good[k];
-      play_tag                          = 8'h40 + 8'(k % 16);
-      xing_expect[n]                    = playback ? play_tag : bcn[7:0];
-      start_at[c+1]                     = n + 1;
+      n                  = num_xing++;
+      c                  = base + 9 * k;
+      bcn                = (bcn_start + k) % orbit_length;
+      xing_cycle[n]      = c;
+      xing_tags[n].bcn   = BCN_W'(bcn);
+      xing_tags[n].orbit = ORBIT_W'($urandom);
+      xing_tags[n].seq   = SEQ_W'(n);
+      xing_latency[n]    = active.align_latency;
+      xing_all_good[n]   = (k < MAX_PHASE) && must_good[k];
+      play_tag           = 8'h40 + 8'(k % 16);
+      xing_expect[n]     = playback ? play_tag : bcn[7:0];
+      start_at[c+1]      = n + 1;
       if (reads) read_at[c+active.align_latency-3] = n + 1;
       if (playback) begin
         if (k % 2 == 1) pb_bcn_at[c+1] = 32'(play_tag) + 1;
@@ -725,11 +725,11 @@ module tb_link_rx;
   int copy_first;
   int copy_last;
   int copy_count;
-  int copy_cycle    [MAX_COPIES];
-  int copy_from     [MAX_COPIES];
-  int copy_to       [MAX_COPIES];
-  int got_count     [HISTORY];
-  int got_latency   [HISTORY];
+  int copy_cycle [MAX_COPIES];
+  int copy_from  [MAX_COPIES];
+  int copy_to    [MAX_COPIES];
+  int got_count  [   HISTORY];
+  int got_latency[   HISTORY];
   int got_n;
   int got_word;
   int got_start;
@@ -1058,18 +1058,21 @@ module tb_link_rx;
   // ALIGN_LATENCY copies with crossings in flight
   // ==========================================================================
   localparam int COPY_SPACING = 6;
+  localparam int NUM_COPIES = 25;
+
+  // Every step from +1 to +6 and -1 to -6 between 28 and 34
+  // verilog_format: off
+  localparam int COPY_TARGETS[NUM_COPIES] = '{34, 28, 33, 28, 32, 28, 31, 28, 30, 28, 29, 28,
+                                              34, 28, 34, 29, 34, 30, 34, 31, 34, 32, 34, 33, 34};
+  // verilog_format: on
 
   task automatic align_copy_tests();
     config_t cfg;
-    int      targets[$];
     int      raises;
     int      lowers;
     int      missing[MAX_COPIES];
     int      settle;
 
-    // Every step from +1 to +6 and -1 to -6 between 28 and 34
-    targets = '{34, 28, 33, 28, 32, 28, 31, 28, 30, 28, 29, 28,
-                34, 28, 34, 29, 34, 30, 34, 31, 34, 32, 34, 33, 34};
     clear_counters();
     cfg = shadow;
     cfg.align_latency = ALIGN_LATENCY_MIN;
@@ -1082,18 +1085,20 @@ module tb_link_rx;
     got_n      = -1;
     got_word   = 0;
     truncated  = 0;
-    copy_count = targets.size();
+    copy_count = NUM_COPIES;
+    // The model does not empty the slots of the crossings read here, so their
+    // tags (96 to 251) stay clear of the first tags of the next phase.
     copy_first = num_xing;
     copy_last  = schedule_phase(COPY_SPACING * (copy_count + 1) + 4, 3564, 2400, 0, 1, 0);
     copy_watch = 1;
 
     // Copies at every phase of the crossing for raises and lowers alike
-    raises = 0;
-    lowers = 0;
+    raises     = 0;
+    lowers     = 0;
     for (int j = 0; j < copy_count; j++) begin
       int offset;
       copy_from[j] = shadow.align_latency;
-      copy_to[j]   = targets[j];
+      copy_to[j]   = COPY_TARGETS[j];
       if (copy_to[j] > copy_from[j]) begin
         offset = (4 * raises) % 9;
         raises++;
