@@ -140,6 +140,7 @@ layout document. The others are listed under known issues.
 | `dbk_link_align` (crossing tags, read decision and aligned output) | 3,814 | 1465.5 / 1873.8 ps | 43.4 / 29.5 ps | `make pnr-dbk_link_align` |
 | `dbk_jet_seed_vmax` (vertical maximum filter of the jet seed) | 15,092 | 1177.5 / 1745.5 ps | 85.3 / 38.0 ps | `make pnr-dbk_jet_seed_vmax` |
 | `dbk_jet_seed_hmax` (horizontal maximum filter and seed eligibility) | 15,487 | 1003.5 / 1673.9 ps | 51.9 / 49.4 ps | `make pnr-dbk_jet_seed_hmax` |
+| `dbk_jet_seed_frame` (3x3 seed sums and their row frame) | 24,231 | 1209.1 / 1745.3 ps | 54.4 / 21.0 ps | `make pnr-dbk_jet_seed_frame` |
 
 The synthesized small-build netlist of commit 9a029e9, before the later fixes to the readout, the lane receiver, the register bridge and the crossing-number wrap, with its 390 clock
 gates, started from X in Icarus, left reset with every control output known
@@ -157,7 +158,7 @@ data corruption, hang or missing feature.
 
 ## Known issues
 
-- `make pnr` fails, so the block is not released. 30 of the 35 blocks have complete layouts of the current RTL (the table above). `dbk_top_glue` changed in an assertion only, which synthesis leaves out. The first attempt at `dbk_egamma_sums` routed every net with positive slack but kept two spacing violations between the `clk_i` pin and its neighbours on the die edge, where the pins stand on every track. The layouts run at most three at a time with expected router peaks adding to at most 16 GB, and the blocks still to run are `dbk_tower_cal_bank` and the sub-blocks of the calibration, e/gamma and jet finders and of the link receiver. `dbk_readout` is laid out on a fixed core of five macro columns with a hold margin of 40 ps, at a router peak of 14.8 GB. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
+- `make pnr` fails, so the block is not released. 31 of the 35 blocks have complete layouts of the current RTL (the table above). `dbk_top_glue` changed in an assertion only, which synthesis leaves out. The first attempt at `dbk_egamma_sums` routed every net with positive slack but kept two spacing violations between the `clk_i` pin and its neighbours on the die edge, where the pins stand on every track. The layouts run at most three at a time with expected router peaks adding to at most 16 GB, and the blocks still to run are `dbk_tower_cal_bank`, `dbk_egamma_maxima`, `dbk_jet_feed` and the second attempt at `dbk_egamma_sums`, whose `clk_i` is now placed alone on the bottom edge because clock tree synthesis gives its net a rule of double spacing (checked up to placement only). `dbk_readout` is laid out on a fixed core of five macro columns with a hold margin of 40 ps, at a router peak of 14.8 GB. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
