@@ -81,9 +81,9 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test. Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
-| Coverage, at least 90% of RTL lines and branches | 97.0% of lines and 97.5% of branches; all 61 cover points of the test plan hit (`.ci/run` of commit 656b869, before the four newest top-level tests and the unit tests at other build sizes) | `make coverage` |
+| Coverage, at least 90% of RTL lines and branches | 97.0% of lines and 97.6% of branches; all 61 cover points of the test plan hit (`.ci/run` of commit bfd7305) | `make coverage` |
 | Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, 1 waived as equivalent (row 10). Row 31 has since moved from its waiver to an equivalence proof of both sorters at the small build (5 s, against 116 s for its sorter model build). The whole table, then 74 rows with at least three in every unit, last ran at commit 9a029e9: 64 killed by tests or a property check, 8 proved equivalent, 2 waived, none surviving (50.6 minutes with 2 jobs beside a layout). After the readout, lane receiver and timing changes, their 24 rows (with five new hand rows for the changed logic) ran again one at a time: 20 killed and 4 proved equivalent, none surviving. The tower calibration rows (32 and 39 to 42) and rows 4, 10 and 22 of the link receiver ran again one at a time at commit 0b23698: 7 killed and row 10 waived as equivalent, none surviving. Every kill of these units that stopped first at an assertion of the design (rows 2, 7, 11, 12, 32, 42, 72, 78 to 80 and 82) was run again with the design assertions off, and the testbench caught each one. Hand row 83, for the aligner fix of ALIGN_LATENCY copies, is killed by `unit-link_rx` with the design assertions on and off. Rows 9 and 73 (register bridge) were not run again after the bridge fix | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 656b869 on a clean clone with an empty HOME and nothing else running: on two cores (`taskset -c 0,1`, `JOBS=2`) passed in 53.8 minutes with 99.8 minutes of processor time and a peak of 4.3 GB (model builds 29.7 minutes, tests 7.7 minutes, then coverage, proofs and mutants); on eight cores passed in 19.4 minutes (model builds 12.0 minutes, tests 5.6 minutes). Later commits add four small-build top-level tests (each under a minute in a sequential run of the small tests) and a tower-array check to two others and take the bridge proof to 43 steps with another solver (about three more minutes of one core), and were not timed on two cores | `.ci/run` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 656b869 on a clean clone with an empty HOME and nothing else running: on two cores (`taskset -c 0,1`, `JOBS=2`) passed in 53.8 minutes with 99.8 minutes of processor time and a peak of 4.3 GB (model builds 29.7 minutes, tests 7.7 minutes, then coverage, proofs and mutants); on eight cores passed in 19.4 minutes (model builds 12.0 minutes, tests 5.6 minutes). `.ci/run` of commit bfd7305 on a clean clone with an empty HOME passed in 15.3 minutes on eight cores (`JOBS=8`, model builds 9.9 minutes, 66 tests in 2.6 minutes, peak 4.3 GB). The later additions (eight unit models, ten small-build top-level tests, the testbench lint) were not timed on two cores | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 `syn/README.rst`. Both builds were synthesized at commit 9a029e9, before the
