@@ -112,6 +112,7 @@ DBK_UTIL_dbk_egamma_window    = 20
 DBK_UTIL_dbk_egamma_sums      = 20
 DBK_UTIL_dbk_tower_cal_select = 20
 DBK_UTIL_dbk_egamma_tile      = 15
+DBK_UTIL_dbk_jet_feed         = 20
 
 # The top glue has 556 port bits beside 217 cells. Packed on two pin layers
 # per edge of a 12 um die, one router violation stayed through 21 passes, so
