@@ -686,6 +686,29 @@ that a CORE_PHI of 12 or 28 gives. Each shape sorts 300 crossings against the
 reference sort of ``tb_sorter_shape`` and takes a reset in mid-traffic, and
 ``dbk_sorter_sva`` is bound into every instance.
 
+These two tests and the sorter tests at the default and small builds
+(``unit-sorter`` and ``unit-sorter_small``) share one testbench body
+(``tb_sorter_sizes``), which holds the reset sequence, the cycle watchdog and
+the result check. Each test gives it the shapes, seeds and timing below. The
+body fails a test when ``dbk_pkg`` does not have the build sizes of the test,
+when a shape is not done at the watchdog, on any list error and when a shape
+checked no list.
+
+.. table:: Settings of the sorter tests
+
+   ========================  ======  =========  ==========  ===========  ========  ========
+   Make target               Shapes  Crossings  Reset at    Reset for    Watchdog  Seeds
+                                     per shape  (cycles)    (cycles)     (cycles)
+   ========================  ======  =========  ==========  ===========  ========  ========
+   ``unit-sorter``           16      400        1,003       4            60,000    11 to 26
+   ``unit-sorter_small``     2       300        700         2            20,000    21, 22
+   ``unit-sorter_e12p20``    8       300        700         2            30,000    31 to 38
+   ``unit-sorter_e8p24``     8       300        700         2            30,000    31 to 38
+   ========================  ======  =========  ==========  ===========  ========  ========
+
+The second reset is counted in negative clock edges from the end of the first
+one.
+
 .. table:: Sorter tests at other build sizes
 
    ========================  ========  ========  ===========  ===================================================

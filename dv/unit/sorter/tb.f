@@ -1,5 +1,6 @@
 -f rtl/sorter/sorter.f
 dv/unit/sorter/tb_sorter_shape.sv
+dv/unit/sorter/tb_sorter_sizes.sv
 dv/unit/sorter/tb_sorter.sv
 dv/formal/dbk_sort_rank_pkg.sv
 dv/formal/dbk_sorter_sva.sv

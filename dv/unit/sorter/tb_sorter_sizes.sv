@@ -3,20 +3,26 @@
 // ============================================================================
 
 // The build shapes come first (jet, then cluster), then other object counts
-// and batches that the build does not have.
+// and batches that the build does not have. The shape arrays keep the size
+// MAX_SHAPES, because Verilator sizes an array parameter from the default of
+// a size parameter even where the size is overridden. Entries past NUM_SHAPES
+// are not used.
 module tb_sorter_sizes #(
-    parameter int BUILD_ETA                  = 4,
-    parameter int BUILD_PHI                  = 8,
-    parameter int BUILD_OBJECTS              = 8,
-    parameter int NUM_SHAPES                 = 8,
-    parameter int SHAPE_BATCH   [NUM_SHAPES] = '{default: 1},
-    parameter int SHAPE_BATCHES [NUM_SHAPES] = '{default: 1},
-    parameter int SHAPE_OUT     [NUM_SHAPES] = '{default: 8},
-    parameter int SHAPE_SEED    [NUM_SHAPES] = '{default: 1}
+    parameter int BUILD_ETA                 = 4,
+    parameter int BUILD_PHI                 = 8,
+    parameter int BUILD_OBJECTS             = 8,
+    parameter int NUM_CROSSINGS             = 300,
+    parameter int RESET_GAP                 = 700,
+    parameter int RESET_CYCLES              = 2,
+    parameter int WATCHDOG                  = 30000,
+    parameter int NUM_SHAPES                = 8,
+    parameter int MAX_SHAPES                = 16,
+    parameter int SHAPE_BATCH  [MAX_SHAPES] = '{default: 1},
+    parameter int SHAPE_BATCHES[MAX_SHAPES] = '{default: 1},
+    parameter int SHAPE_OUT    [MAX_SHAPES] = '{default: 8},
+    parameter int SHAPE_SEED   [MAX_SHAPES] = '{default: 1}
 );
   import dbk_pkg::*;
-
-  localparam int WATCHDOG = 30000;
 
   logic clk;
   logic rst_n;
@@ -45,7 +51,7 @@ module tb_sorter_sizes #(
         .BATCH        (SHAPE_BATCH[s]),
         .NUM_BATCHES  (SHAPE_BATCHES[s]),
         .NUM_OUT      (SHAPE_OUT[s]),
-        .NUM_CROSSINGS(300),
+        .NUM_CROSSINGS(NUM_CROSSINGS),
         .SEED         (SHAPE_SEED[s])
     ) u_shape (
         .clk_i    (clk),
@@ -73,9 +79,9 @@ module tb_sorter_sizes #(
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    repeat (700) @(negedge clk);
+    repeat (RESET_GAP) @(negedge clk);
     rst_n = 1'b0;
-    repeat (2) @(negedge clk);
+    repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
 
     while (!(&done) && cycle < WATCHDOG) @(posedge clk);
@@ -88,8 +94,11 @@ module tb_sorter_sizes #(
       $display("shape %0d: %0d lists checked, %0d errors", s, checked[s], errors[s]);
     end
 
-    // The build shapes must be the ones the package gives
-    if (CORE_ETA != BUILD_ETA || CORE_PHI != BUILD_PHI || NUM_OBJECTS != BUILD_OBJECTS
+    // Shape count, and the build sizes that the package gives
+    if (NUM_SHAPES > MAX_SHAPES) begin
+      $display("TEST FAILED: %0d shapes, at most %0d", NUM_SHAPES, MAX_SHAPES);
+      $fatal(1);
+    end else if (CORE_ETA != BUILD_ETA || CORE_PHI != BUILD_PHI || NUM_OBJECTS != BUILD_OBJECTS
         || SHAPE_BATCH[0] != JET_BATCH || SHAPE_BATCH[1] != EG_BATCH
         || SHAPE_BATCHES[0] != CORE_GROUPS || SHAPE_BATCHES[1] != CORE_GROUPS) begin
       $display("TEST FAILED: build is %0dx%0d with %0d objects, not %0dx%0d with %0d", CORE_ETA,
@@ -102,8 +111,8 @@ module tb_sorter_sizes #(
       $display("TEST FAILED: %0d errors, fewest lists checked %0d", total_errors, min_checked);
       $fatal(1);
     end
-    $display("TEST PASSED: jet batch %0d, cluster batch %0d, %0d batches, %0d shapes", JET_BATCH,
-             EG_BATCH, CORE_GROUPS, NUM_SHAPES);
+    $display("jet batch %0d, cluster batch %0d, %0d batches", JET_BATCH, EG_BATCH, CORE_GROUPS);
+    $display("TEST PASSED: %0d shapes, at least %0d lists each", NUM_SHAPES, min_checked);
     $finish;
   end
 

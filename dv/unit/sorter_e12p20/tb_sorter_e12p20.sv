@@ -11,10 +11,10 @@ module tb_sorter_e12p20;
       .BUILD_PHI    (20),
       .BUILD_OBJECTS(12),
       .NUM_SHAPES   (8),
-      .SHAPE_BATCH  ('{5, 20, 5, 20, 3, 12, 7, 28}),
-      .SHAPE_BATCHES('{3, 3, 3, 3, 3, 3, 3, 3}),
-      .SHAPE_OUT    ('{12, 12, 16, 8, 8, 16, 12, 16}),
-      .SHAPE_SEED   ('{31, 32, 33, 34, 35, 36, 37, 38})
+      .SHAPE_BATCH  ('{0: 5, 1: 20, 2: 5, 3: 20, 4: 3, 5: 12, 6: 7, 7: 28, default: 0}),
+      .SHAPE_BATCHES('{0: 3, 1: 3, 2: 3, 3: 3, 4: 3, 5: 3, 6: 3, 7: 3, default: 0}),
+      .SHAPE_OUT    ('{0: 12, 1: 12, 2: 16, 3: 8, 4: 8, 5: 16, 6: 12, 7: 16, default: 0}),
+      .SHAPE_SEED   ('{0: 31, 1: 32, 2: 33, 3: 34, 4: 35, 5: 36, 6: 37, 7: 38, default: 0})
   ) u_sizes ();
   // verilog_format: on
 

@@ -11,10 +11,10 @@ module tb_sorter_e8p24;
       .BUILD_PHI    (24),
       .BUILD_OBJECTS(16),
       .NUM_SHAPES   (8),
-      .SHAPE_BATCH  ('{6, 24, 6, 24, 3, 12, 7, 28}),
-      .SHAPE_BATCHES('{2, 2, 2, 2, 2, 2, 2, 2}),
-      .SHAPE_OUT    ('{16, 16, 8, 12, 12, 8, 16, 12}),
-      .SHAPE_SEED   ('{31, 32, 33, 34, 35, 36, 37, 38})
+      .SHAPE_BATCH  ('{0: 6, 1: 24, 2: 6, 3: 24, 4: 3, 5: 12, 6: 7, 7: 28, default: 0}),
+      .SHAPE_BATCHES('{0: 2, 1: 2, 2: 2, 3: 2, 4: 2, 5: 2, 6: 2, 7: 2, default: 0}),
+      .SHAPE_OUT    ('{0: 16, 1: 16, 2: 8, 3: 12, 4: 12, 5: 8, 6: 16, 7: 12, default: 0}),
+      .SHAPE_SEED   ('{0: 31, 1: 32, 2: 33, 3: 34, 4: 35, 5: 36, 6: 37, 7: 38, default: 0})
   ) u_sizes ();
   // verilog_format: on
 
