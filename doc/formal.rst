@@ -13,8 +13,11 @@ Dubreka-CJT Formal Proofs
 ``make formal`` runs SymbiYosys proofs of the properties that simulation
 reaches least easily: the order and count of readout events, the register
 bridge across resets of either clock domain and the time it takes for an
-access, the crossing flywheel, the frame slot choice of a lane and the result
-of the sorter. Each proof has its own harness under ``dv/formal``. The harness
+access, the crossing flywheel, the frame slot choice of a lane, the result
+of the sorter and the clock-gate model. Each proof has its own harness under
+``dv/formal``, except the clock-gate proof, whose harness and sby file are
+placed with the calibration table tests in ``dv/unit/tower_cal_regs/formal``.
+``run_proofs.sh`` runs every proof in the folder of its sby file. The harness
 drives the module under proof from free inputs within the rules of its ports,
 keeps a small reference of the property and states it as immediate
 assertions. Yosys reads the RTL with ``read_slang`` as it is shipped.
@@ -41,15 +44,10 @@ Clock gates need care in a proof. The model of ``dbk_clock_gate`` read with
 is low and an AND with the clock. In a proof without ``multiclock on`` every
 flip-flop loads on every step whatever its clock, so registers on a gated
 clock would load when the gate is shut. A proof that contains a gate must
-therefore run with ``multiclock on``. No proof of ``make formal`` contains
-one, and the mutant proofs cut the calibration table (``dbk_tower_cal_regs``),
-the only user. ``dv/unit/tower_cal_regs/formal/clock_gate.sby`` proves the
-model itself with ``multiclock on`` (k-induction, depth 8): registers on the
-gated clock, and a second register on the gated clock fed by the first, hold
-what twins on the clock with a load enable hold, for free data, enables and
-test enables. A latch open on the wrong phase, or an AND without the latch,
-fails it. This proof is not part of ``make formal`` and is run by hand with
-``sby -f clock_gate.sby`` in its folder, so CI does not run it.
+therefore run with ``multiclock on``. The only proof that contains a gate is
+``clock_gate``, which proves the model itself. The other proofs do not
+contain the calibration table (``dbk_tower_cal_regs``), the only user, and the
+mutant proofs cut it.
 
 2. Proofs
 =========
@@ -60,58 +58,63 @@ sequence up to the given number of steps from reset.
 
 .. table:: Proofs of make formal
 
-   ================  ===========  =================  ============================================
-   Proof             Module       Mode               Properties
-   ================  ===========  =================  ============================================
-   readout           dbk_readout  unbounded, k = 16  Every taken accept leaves once, in accept
-                                                     order, with its event number and dropped
-                                                     count. An accept is taken whenever a slot
-                                                     is free and the last accept taken is at
-                                                     least nine cycles back, and no copy runs
-                                                     when it is taken. busy_o is high exactly
-                                                     when fewer than four slots are free. The
-                                                     port is never idle for 12 cycles while an
-                                                     event is held.
-   readout_cov       dbk_readout  cover, 16 steps    The picked event leaves the port. An
-                                                     accept is dropped for its spacing.
-   timing            dbk_timing   unbounded, k = 24  A crossing starts every nine cycles once
-                                                     the phase is acquired. It starts off
-                                                     schedule only on a strobe that had a strobe
-                                                     one crossing earlier at the same position.
-                                                     The crossing number moves only at a crossing
-                                                     start, by one, unless the first marker or a
-                                                     marker seen at the same position in an
-                                                     earlier orbit sets it to zero.
-   timing_cov        dbk_timing   cover, 16 steps    An off-schedule crossing start is reached.
-   lane_slots        dbk_lane_rx  unbounded, k = 12  A delivered slot holds a kept frame of the
-                                                     expected tag that was neither delivered nor
-                                                     emptied. It is the oldest such frame. A
-                                                     matching frame is never passed over.
-   bridge            dbk_ctrl     bounded, 43 steps  At most one request on the register bus. A
-                                                     bus request follows an issued APB access and
-                                                     never serves one twice. Each response
-                                                     carries the data of its own access, or an
-                                                     error after a core reset.
-   bridge_req        dbk_ctrl     bounded, 32 steps  A bus request carries the address and data
-                                                     of the latest issued access.
-   bridge_cov        dbk_ctrl     cover, steps 40    The last step of the bound is reached, and
-                                  to 42              an access ends without error.
-   bridge_ready      dbk_ctrl     bounded, 50 steps  An access during which the core reset is
-                                                     not asserted ends within 22 wait states.
-   bridge_error      dbk_ctrl     unbounded, PDR     An access during which the core reset is
-                                                     asserted throughout ends with PSLVERR within
-                                                     eight wait states.
-   bridge_ready_cov  dbk_ctrl     cover, steps 47    The last step of the bound is reached. An
-                                  to 49              access ends after exactly 22 wait states,
-                                                     and one in core reset after exactly eight.
-   sorter            dbk_sorter   bounded, 14 steps  One list per crossing, ordered by key. Slot
-                                                     k holds the candidate of rank k (larger E_T
-                                                     first, lower tile index on a tie). Slots
-                                                     past the last valid candidate are zero.
-   sorter_cov        dbk_sorter   cover, 14 steps    The result check of the sorter proof is
-                                                     reached, and reached in the last step of
-                                                     the bound.
-   ================  ===========  =================  ============================================
+   ================  ==============  =================  ============================================
+   Proof             Module          Mode               Properties
+   ================  ==============  =================  ============================================
+   readout           dbk_readout     unbounded, k = 16  Every taken accept leaves once, in accept
+                                                        order, with its event number and dropped
+                                                        count. An accept is taken whenever a slot
+                                                        is free and the last accept taken is at
+                                                        least nine cycles back, and no copy runs
+                                                        when it is taken. busy_o is high exactly
+                                                        when fewer than four slots are free. The
+                                                        port is never idle for 12 cycles while an
+                                                        event is held.
+   readout_cov       dbk_readout     cover, 16 steps    The picked event leaves the port. An
+                                                        accept is dropped for its spacing.
+   timing            dbk_timing      unbounded, k = 24  A crossing starts every nine cycles once
+                                                        the phase is acquired. It starts off
+                                                        schedule only on a strobe that had a strobe
+                                                        one crossing earlier at the same position.
+                                                        The crossing number moves only at a crossing
+                                                        start, by one, unless the first marker or a
+                                                        marker seen at the same position in an
+                                                        earlier orbit sets it to zero.
+   timing_cov        dbk_timing      cover, 16 steps    An off-schedule crossing start is reached.
+   lane_slots        dbk_lane_rx     unbounded, k = 12  A delivered slot holds a kept frame of the
+                                                        expected tag that was neither delivered nor
+                                                        emptied. It is the oldest such frame. A
+                                                        matching frame is never passed over.
+   bridge            dbk_ctrl        bounded, 43 steps  At most one request on the register bus. A
+                                                        bus request follows an issued APB access and
+                                                        never serves one twice. Each response
+                                                        carries the data of its own access, or an
+                                                        error after a core reset.
+   bridge_req        dbk_ctrl        bounded, 32 steps  A bus request carries the address and data
+                                                        of the latest issued access.
+   bridge_cov        dbk_ctrl        cover, steps 40    The last step of the bound is reached, and
+                                     to 42              an access ends without error.
+   bridge_ready      dbk_ctrl        bounded, 50 steps  An access during which the core reset is
+                                                        not asserted ends within 22 wait states.
+   bridge_error      dbk_ctrl        unbounded, PDR     An access during which the core reset is
+                                                        asserted throughout ends with PSLVERR within
+                                                        eight wait states.
+   bridge_ready_cov  dbk_ctrl        cover, steps 47    The last step of the bound is reached. An
+                                     to 49              access ends after exactly 22 wait states,
+                                                        and one in core reset after exactly eight.
+   sorter            dbk_sorter      bounded, 14 steps  One list per crossing, ordered by key. Slot
+                                                        k holds the candidate of rank k (larger E_T
+                                                        first, lower tile index on a tie). Slots
+                                                        past the last valid candidate are zero.
+   sorter_cov        dbk_sorter      cover, 14 steps    The result check of the sorter proof is
+                                                        reached, and reached in the last step of
+                                                        the bound.
+   clock_gate        dbk_clock_gate  unbounded, k = 8   A register on the gated clock, and a second
+                                                        one on the gated clock fed by the first,
+                                                        hold what twins on the clock with a load
+                                                        enable hold. The gated clock is high only
+                                                        while the clock is high.
+   ================  ==============  =================  ============================================
 
 Each proof uses the engine that finished it in the least processor time on
 the same depth and properties. The engines were compared by running ``sby`` by
@@ -145,6 +148,8 @@ hand on each proof, outside ``make formal``, and are listed below.
    sorter            abc bmc3              43 s of processor time against 46 s to 75 s
                                            for yices, bitwuzla, btormc and boolector.
    sorter_cov        smtbmc bitwuzla       ABC has no cover mode.
+   clock_gate        smtbmc bitwuzla       Finishes in about a second. Other engines were
+                                           not compared.
    ================  ====================  ==============================================
 
 ABC reports a passing ``bmc3`` run however many frames it finished, so
@@ -188,6 +193,7 @@ listed below.
    bridge_ready  dbk_apb_slave          bridge_response_bounded_a (256 pclk cycles)
    bridge_error  dbk_ctrl_sva (bind)    bridge_error_in_reset_a
    sorter        dbk_sorter_sva (bind)  sorter_list_per_crossing_a, sorter_leading_in_order_a
+   clock_gate    dbk_clock_gate         gated_within_clock_a (gated clock within the clock only)
    ============  =====================  ==============================================================
 
 The bind modules are listed in the file lists of the ``ctrl``, ``sorter``,
@@ -310,6 +316,18 @@ within reach of the solver. The proof checks one solver-chosen crossing
 against a reference rank computed from its candidates, one solver-chosen
 candidate and output slot at a time.
 
+3.7 Clock Gate
+--------------
+
+The solver steps a global clock, and ``clk`` toggles on every step, so every
+flip-flop and the gate latch see the real waveform of ``clk``. Data, enable
+and test enable are free and reach the gate through registers on the rising
+edge of ``clk``, as the enables of the calibration table do. The twins load
+when the registered enable or test enable is high. On a copy of the model
+with the latch open while the clock is high, the proof fails in its base case
+at step 1 (second register pair), and ``unit-clock_gate_icarus`` fails with
+16,112 mismatches in 20,000 cycles.
+
 4. Results
 ==========
 
@@ -335,25 +353,32 @@ the times can vary by several seconds. Each time is the wall time of one proof.
    bridge_ready_cov  PASS        7
    sorter            PASS        34
    sorter_cov        PASS        1
+   clock_gate        PASS        1
    ================  ==========  ========
 
 The six bridge rows were measured after the fix of section 5, each proof run
 alone with ``sby`` and the task that ``run_proofs.sh`` gives it, and the other
-rows come from the earlier run of ``make formal``. The whole run is given below
+rows come from the earlier run of ``make formal``. The ``clock_gate`` row comes
+from the run of the present proof set in the last row of the totals below, in
+which every proof of the table passed. The earlier runs are given below
 as reported by ``/usr/bin/time -v`` around ``make formal``, with the proof set
 before the covers of the bounded proofs and the access-time proofs were added,
 run just before on the same machine. Processor time is user plus system time
-of all the proofs. Both totals were taken while ``bridge`` still stopped at its
-counterexample (24 s), so the present proof set takes about 160 s longer.
+of all the proofs. The first two totals were taken while ``bridge`` still
+stopped at its counterexample (24 s).
 
 .. table:: Totals of make formal
 
    ===============================  ==========  ===============
    Proof set                        Wall (s)    Processor (s)
    ===============================  ==========  ===============
-   Section 2                        128         139
+   Section 2 without clock_gate     128         139
    Before covers and access time    85          93
+   Present proof set                438         445
    ===============================  ==========  ===============
+
+The present proof set was run later, with ``bridge`` at its present depth, on a
+machine loaded more heavily than in the earlier runs. ``bridge`` took 391 s of that run, against 186 s when run alone.
 
 An earlier run of the former proof set with two proofs in parallel took 86 s
 of wall time and 119 s of processor time. The sorter proof is the longest.
@@ -452,3 +477,7 @@ The proofs leave the following unchecked.
   frame that the design never keeps is outside it. Framing and CRC are checked
   by the unit test only.
 * ORBIT_LENGTH and STROBE_CONFIRM do not change during the timing proof.
+* The clock-gate proof changes the test enable only at rising edges of the
+  clock, although the model lets it change at any time. The register
+  properties of this proof have no concurrent twin. They are checked in
+  simulation only by ``unit-clock_gate_icarus``, under Icarus Verilog.

@@ -10,7 +10,8 @@ jobs=${2:-2}
 limit=${3:-2400}
 export TMPDIR=/tmp
 
-# Proof name, sby file and task
+# Proof name, sby file and task. A proof runs in the folder of its sby file,
+# because sby takes the paths of its files from the working directory.
 proofs=(
   "readout           readout.sby     prove"
   "readout_cov       readout.sby     cover"
@@ -25,6 +26,7 @@ proofs=(
   "bridge_ready_cov  bridge.sby      ready_cov"
   "sorter            sorter.sby      bmc"
   "sorter_cov        sorter.sby      cover"
+  "clock_gate        ../unit/tower_cal_regs/formal/clock_gate.sby  prove"
 )
 known=../known_issues.txt
 
@@ -32,13 +34,15 @@ for tool in sby yosys yosys-abc yices-smt2 bitwuzla timeout; do
   command -v "$tool" > /dev/null || { echo "formal: missing tool $tool"; exit 1; }
 done
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
 run_one() {
   local name=$1 file=$2 task=$3 out=$4 limit=$5
   local start end
   start=$(date +%s)
   rm -rf "$out/$name"
-  timeout "$limit" sby -f -d "$out/$name" "$file" "$task" > "$out/$name.log" 2>&1
+  (cd "$(dirname "$file")" \
+    && timeout "$limit" sby -f -d "$out/$name" "$(basename "$file")" "$task") > "$out/$name.log" 2>&1
   echo $? > "$out/$name.rc"
   end=$(date +%s)
   echo $((end - start)) > "$out/$name.time"

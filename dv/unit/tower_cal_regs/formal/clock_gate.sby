@@ -1,6 +1,8 @@
-# Formal check of the dbk_clock_gate model: run with sby -f clock_gate.sby
+[tasks]
+prove
+
 [options]
-mode prove
+prove: mode prove
 depth 8
 multiclock on
 
