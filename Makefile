@@ -47,10 +47,11 @@ RTL_SOURCES  := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)
 UNIT_SOURCES := $(wildcard dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/common/*.sv dv/cov/*.sv)
 UNIT_SOURCES += $(sort $(shell sed -n 's/^\(dv\/formal\/[^ ]*\.sv\)$$/\1/p' dv/unit/*/tb.f))
 
-UNIT_TESTS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
+UNIT_TESTS   := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
+ICARUS_TESTS := unit-clock_gate_icarus
 
 .PHONY: all lint test models list-tests list-models elab coverage formal mutants mutants-all regmap-check \
-        clean $(addprefix unit-,$(UNIT_TESTS))
+        clean $(addprefix unit-,$(UNIT_TESTS)) $(ICARUS_TESTS)
 
 all: lint test elab
 
@@ -82,6 +83,10 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%: $(if $(RUN_ONLY),,$(BUILD)/unit/%/Vtb)
 	  > sim.log 2>&1; rc=$$?; \
 	  tail -5 sim.log; grep -q "^TEST PASSED" sim.log && [ $$rc -eq 0 ]
 
+# Clock-gate race test under Icarus
+unit-clock_gate_icarus:
+	bash dv/unit/tower_cal_regs/run_icarus.sh $(BUILD)/unit/clock_gate_icarus
+
 # ----------------------------------------------------------------------------
 # Top-level tests
 # ----------------------------------------------------------------------------
@@ -110,7 +115,7 @@ regmap-check:
 # Aggregate targets
 # ----------------------------------------------------------------------------
 TEST_TARGETS := $(TOP_TESTS) $(addprefix sweep-top-,$(SWEEP_BUILDS)) \
-                $(addprefix unit-,$(UNIT_TESTS)) regmap-check
+                $(addprefix unit-,$(UNIT_TESTS)) $(ICARUS_TESTS) regmap-check
 
 models: $(TOP_MODELS) $(UNIT_MODELS)
 

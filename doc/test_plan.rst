@@ -24,6 +24,14 @@ NUM_OBJECTS = 8). The six models of the parameter sweep are built without
 coverage, because no report reads it. The tests then run in parallel, ``JOBS``
 at a time, longest first by the times of the previous run.
 
+One unit test of ``make test`` runs under Icarus Verilog instead.
+``unit-clock_gate_icarus`` compares registers on the gated clock of the
+``dbk_clock_gate`` model with registers that have a load enable on the
+ungated clock, for 20,000 cycles with random enables and test enables, and
+with data that changes on the clock edge itself. It fails when any pair
+differs, when the gate passes no edge or every edge, when the model reports
+an assertion, and when ``iverilog`` or ``vvp`` is missing.
+
 2. Coverage Targets
 ===================
 
