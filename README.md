@@ -104,9 +104,11 @@ calibration, link receiver, e/gamma finder and jet finder, which hold only
 instances and wiring, are laid out as their sub-blocks (`syn/pnr/README.rst`
 maps every module to its block). Port delays are taken from the clock at one of
 the block's own registers, so no input fails hold after clock tree synthesis.
-The blocks below are laid out with every net routed, no DRC violation and
-positive setup and hold slack at both corners, from the commit named in the
-layout document. The others are listed under known issues.
+All 35 blocks are laid out with every net routed, no DRC violation and
+positive setup and hold slack at both corners, each by `make pnr-<block>` from
+the commit named in the layout document. The inputs of every block's layout
+(its RTL as the flow elaborates it, constraints and settings) are those of the
+release commit (layout document, section 4.3).
 
 | Block (small build) | Cells | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|
@@ -141,6 +143,10 @@ layout document. The others are listed under known issues.
 | `dbk_jet_seed_vmax` (vertical maximum filter of the jet seed) | 15,092 | 1177.5 / 1745.5 ps | 85.3 / 38.0 ps | `make pnr-dbk_jet_seed_vmax` |
 | `dbk_jet_seed_hmax` (horizontal maximum filter and seed eligibility) | 15,487 | 1003.5 / 1673.9 ps | 51.9 / 49.4 ps | `make pnr-dbk_jet_seed_hmax` |
 | `dbk_jet_seed_frame` (3x3 seed sums and their row frame) | 24,231 | 1209.1 / 1745.3 ps | 54.4 / 21.0 ps | `make pnr-dbk_jet_seed_frame` |
+| `dbk_egamma_maxima` (local maxima of the e/gamma finder) | 3,611 | 1627.2 / 1941.7 ps | 44.5 / 45.7 ps | `make pnr-dbk_egamma_maxima` |
+| `dbk_egamma_sums` (cluster, hadronic and ring sums of the e/gamma finder) | 18,053 | 1127.0 / 1712.5 ps | 52.5 / 46.2 ps | `make pnr-dbk_egamma_sums` |
+| `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,448 | 548.7 / 1084.9 ps | 42.3 / 18.0 ps | `make pnr-dbk_tower_cal_bank` |
+| `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | `make pnr-dbk_jet_feed` |
 
 The synthesized small-build netlist of commit 9a029e9, before the later fixes to the readout, the lane receiver, the register bridge and the crossing-number wrap, with its 390 clock
 gates, started from X in Icarus, left reset with every control output known
@@ -152,13 +158,14 @@ checks and `make gate-ctrl` were not run again after those fixes.
 
 ## Release
 
-Release 1.0 is not named, because `make pnr` fails: several blocks of the small
-build have no complete layout (first known issue). The known issues list no
-data corruption, hang or missing feature.
+Release 1.0 is not named yet. Every block of `make pnr` has a clean layout
+(the table above), and synthesis and the gate-level checks are being run again
+on the final RTL. The known issues list no data corruption, hang or missing
+feature.
 
 ## Known issues
 
-- `make pnr` fails, so the block is not released. 31 of the 35 blocks have complete layouts of the current RTL (the table above). `dbk_top_glue` changed in an assertion only, which synthesis leaves out. The first attempt at `dbk_egamma_sums` routed every net with positive slack but kept two spacing violations between the `clk_i` pin and its neighbours on the die edge, where the pins stand on every track. The layouts run at most three at a time with expected router peaks adding to at most 16 GB, and the blocks still to run are `dbk_tower_cal_bank`, `dbk_egamma_maxima`, `dbk_jet_feed` and the second attempt at `dbk_egamma_sums`, whose `clk_i` is now placed alone on the bottom edge because clock tree synthesis gives its net a rule of double spacing (checked up to placement only). `dbk_readout` is laid out on a fixed core of five macro columns with a hold margin of 40 ps, at a router peak of 14.8 GB. Every block and its best figures are listed in `syn/pnr/README.rst`, section 4.
+- The 35 layouts of `make pnr` were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the release commit (layout document, section 4.3). `make pnr` as one command in one build folder was not run, because the layouts add up to about 21 hours of run time at two to four threads, and the build folders of earlier runs did not survive. The layouts need up to 14.8 GB (`dbk_readout`, which runs alone).
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
