@@ -165,7 +165,7 @@ feature.
 
 ## Known issues
 
-- The 35 layouts of `make pnr` were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the release commit (layout document, section 4.3). `make pnr` as one command in one build folder was not run, because the layouts add up to about 21 hours of run time at two to four threads, and the build folders of earlier runs did not survive. The layouts need up to 14.8 GB (`dbk_readout`, which runs alone).
+- The 35 layouts of `make pnr` were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the release commit (layout document, section 4.3). `make pnr` as one command in one build folder was not run, because the layouts add up to 19.9 hours of run time at two to four threads (the table of the layout document), and the build folders of earlier runs did not survive. The layouts need up to 14.8 GB (`dbk_readout`, which runs alone).
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
 - The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
