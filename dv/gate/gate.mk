@@ -112,9 +112,10 @@ $(GATE_CTRL_FLAT): $(GATE_CTRL_NETLIST) dv/gate/flatten.tcl dv/gate/liberty.tcl 
 	  $(YOSYS) -q -l $(@D)/flatten.log -c dv/gate/flatten.tcl > /dev/null \
 	  || { tail -20 $(@D)/flatten.log; exit 1; }
 
-$(GATE_DIR)/ctrl/Vtb: $(GATE_CTRL_FLAT) dv/unit/ctrl/tb_ctrl.sv
+$(GATE_DIR)/ctrl/Vtb: $(GATE_CTRL_FLAT) dv/unit/ctrl/tb_ctrl.sv rtl/top/dbk_top_glue.sv
 	$(VERILATOR) $(SIM_FLAGS) $(TOP_DEFINES_$(PNR_BUILD)) +incdir+rtl/common \
-	  rtl/common/dbk_pkg.sv rtl/common/dbk_reg_pkg.sv $(GATE_CTRL_FLAT) $(GATE_ICG) dv/unit/ctrl/tb_ctrl.sv \
+	  rtl/common/dbk_pkg.sv rtl/common/dbk_reg_pkg.sv rtl/jet/dbk_jet_pkg.sv rtl/pileup/dbk_pileup_pkg.sv \
+	  $(GATE_CTRL_FLAT) $(GATE_ICG) rtl/top/dbk_top_glue.sv dv/unit/ctrl/tb_ctrl.sv \
 	  --top-module tb_ctrl -Mdir $(@D)/obj -o ../Vtb \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
