@@ -86,17 +86,16 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 656b869 on a clean clone with an empty HOME and nothing else running: on two cores (`taskset -c 0,1`, `JOBS=2`) passed in 53.8 minutes with 99.8 minutes of processor time and a peak of 4.3 GB (model builds 29.7 minutes, tests 7.7 minutes, then coverage, proofs and mutants); on eight cores passed in 19.4 minutes (model builds 12.0 minutes, tests 5.6 minutes). `.ci/run` of commit bfd7305 on a clean clone with an empty HOME passed in 15.3 minutes on eight cores (`JOBS=8`, model builds 9.9 minutes, 66 tests in 2.6 minutes, peak 4.3 GB). The later additions (eight unit models, ten small-build top-level tests, the testbench lint) were not timed on two cores | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
-`syn/README.rst`. Both builds were synthesized at commit 9a029e9, before the
-later fixes to the readout, the lane receiver, the register bridge and the
-crossing-number wrap. `make synth` passes when setup slack is at least 556 ps at the
+`syn/README.rst`. Both builds were synthesized at commit 52e94ec, whose RTL is
+that of the layouts. `make synth` passes when setup slack is at least 556 ps at the
 slow corner, a fifth of the period left for wires, and positive at the fast
 corner. Hold slack is only reported there, because hold is closed after clock
 tree synthesis and signed off in `make pnr`.
 
 | Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Make target |
 |---|---|---|---|---|---|
-| Default, synthesized bottom up and timed as one design | 2,405,889 | 62 | +992.4 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | `make synth` |
-| Small, synthesized bottom up and timed as one design | 585,669 | 27 | +1099.8 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | `make synth-small` |
+| Default, synthesized bottom up and timed as one design | 2,405,331 | 62 | +987.0 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | `make synth` |
+| Small, synthesized bottom up and timed as one design | 585,676 | 27 | +1154.2 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | `make synth-small` |
 
 Layout (`make pnr`) goes block by block at the small build (4 x 8 core, 7 x 7
 jets, 8 objects). Units below about 40,000 cells are laid out whole, and the
@@ -148,13 +147,13 @@ release commit (layout document, section 4.3).
 | `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,448 | 548.7 / 1084.9 ps | 42.3 / 18.0 ps | `make pnr-dbk_tower_cal_bank` |
 | `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | `make pnr-dbk_jet_feed` |
 
-The synthesized small-build netlist of commit 9a029e9, before the later fixes to the readout, the lane receiver, the register bridge and the crossing-number wrap, with its 390 clock
+The synthesized small-build netlist of commit 52e94ec, with its 390 clock
 gates, started from X in Icarus, left reset with every control output known
 (`make gate-reset`), and it passed the small top-level test against the
 reference model with every frame, readout event and APB transfer equal
-(`make gate-top`, seed 1, zero delay). The routed `dbk_ctrl` netlist of the RTL before the bridge and wrap fixes
-passed the control unit test (`make gate-ctrl`). Synthesis, the gate-level
-checks and `make gate-ctrl` were not run again after those fixes.
+(`make gate-top`, seed 1, zero delay: 528 frames, 10 events, 141 transfers).
+The routed `dbk_ctrl` netlist passed the control unit test (`make gate-ctrl`,
+45,300 checks).
 
 ## Release
 
@@ -167,7 +166,7 @@ feature.
 
 - The 35 layouts of `make pnr` were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the release commit (layout document, section 4.3). `make pnr` as one command in one build folder was not run, because the layouts add up to 19.9 hours of run time at two to four threads (the table of the layout document), and the build folders of earlier runs did not survive. The layouts need up to 14.8 GB (`dbk_readout`, which runs alone).
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
-- The default build is 2,405,889 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
+- The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate model has a proof of its own (`dv/unit/tower_cal_regs/formal/clock_gate.sby`), which is run by hand with sby and is not part of `make formal`.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 2, 7, 11, 12, 32, 42, 45, 47, 55, 59, 61, 62, 72 to 74, 78 to 80 and 82 are first stopped by an assertion of the design. Each of them except rows 73 and 74 was run once with the assertions of the design off (`scripts/mutants.py run --no-design-asserts`), and rows 73 and 74 in an earlier run in which the assertions reported but did not stop the run, and the test's own checks failed every copy. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught only by the directed link receiver case of a candidate read across a lock drop (three errors on two lanes), so a change to the timing of that case could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open, and no lane error, playback or disabled lane occurs while ALIGN_LATENCY moves. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
