@@ -4,23 +4,24 @@
 # ============================================================================
 
 import os
+import re
 import sys
 from bisect import bisect_left, bisect_right
 from collections import Counter
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from config import LATENCY_LIMIT, Build
+from config import CROSSING_CYCLES, LATENCY_LIMIT, Build
 from counters import CounterCheck
 from frames import frame_failed_mask, output_field, output_frame, record_words
 from independent import ACCURACY_RUN_CROSSINGS, SCIPY_ERROR, IndependentCheck
-from links import (STATUS_CRC, STATUS_GOOD, STATUS_MARKER, STATUS_NAMES, align_epoch,
-                   align_variants, lane_prefix, split_lanes)
+from links import (STATUS_CRC, STATUS_GOOD, STATUS_MARKER, STATUS_NAMES, LaneResults,
+                   align_epoch, align_variants, lane_prefix, split_lanes)
 from logs import LogError, read_run
 from readout import ReadoutCheck
 from spy import (IN_ENTRIES, MASK32, RULE_PLAYBACK_STOP, SKIP_END, SKIP_EXCLUDED, SKIP_LANE,
                  SKIP_UNDECIDED, SpyCheck, played_words, session_candidates)
-from timing import Timeline
+from timing import INFLIGHT_CYCLES, RULE_COPY, Timeline
 from towers import TOWER_LOG, TowerCheck, pack, read_towers
 from trigger import process_crossing
 
@@ -42,6 +43,13 @@ ALIGN_LATENCY_MAX = 34
 # ALIGN_LATENCY change, before the next one
 FOLLOW_META = "follow_min"
 
+# Read of each crossing in flight at an ALIGN_LATENCY copy, as the frames show it:
+# at the old value, at the new one, or none (a lower may leave one crossing unread
+# or cut, Dubreka-CJT Interface, section 5.3). Crossings are read in order, so the
+# old reads come first.
+COPY_READS_RAISE = "o*n*"
+COPY_READS_LOWER = "o*-?n*"
+
 
 def describe(crossing):
     if crossing is None:
@@ -58,6 +66,8 @@ class Checker:
         self.playback_notes = []
         self.met_notes = []
         self.copy_notes = []
+        self.align_notes = []
+        self.unread = 0
         self.expected_frames = {}
         self.timeline = None
         self.failures = []
@@ -124,6 +134,12 @@ class Checker:
                           "frame before the first crossing strobe")
             return
         lanes = range(build.num_lanes)
+        copy_latency = None
+        windows = []
+        if epoch.align_copies:
+            mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
+            copy_latency = self.place(crossings, mine, seen, report=False) if mine else None
+            windows = self.place_align_copies(epoch, seen, copy_latency)
         reads = []
         for lane in lanes:
             reads.append([(c.cycle + c.align_latency, c.data_bcn & 0xFF,
@@ -133,29 +149,22 @@ class Checker:
                                      crossings[0].physics.scalars["LOCK_BAD"]))]
         settings += [(c.cycle, (c.physics.scalars["LOCK_GOOD"], c.physics.scalars["LOCK_BAD"]))
                      for c in crossings]
-        spy = self.timeline.spy
-        sessions = [s for s in spy.sessions if s.epoch == epoch.number]
 
-        # The lanes run once up to the first enabling write, and every alignment
-        # goes on from there
-        prefixes = None
-        if sessions:
-            split = min(session.on_low for session in sessions)
-            prefixes = [lane_prefix(streams[lane], reads[lane], settings, epoch.release,
-                                    epoch.stop, split) for lane in lanes]
-        aligned = align_epoch(streams, reads, settings, epoch.release, epoch.stop, prefixes)
-        in_armings = [a for a in spy.armings if a.epoch == epoch.number and a.spy == "in"]
-        if sessions:
-            before = [a for a in in_armings
-                      if not a.armed or a.stopped is not None and a.stopped < sessions[0].on_low]
-            for arming in before:
-                self.check_in_spy(arming, crossings, aligned)
-            in_armings = [a for a in in_armings if a not in before]
-            mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
-            latency = self.place(crossings, mine, seen, report=False) if mine else None
-            aligned = self.playback_alignment(epoch, streams, reads, settings, sessions, seen,
-                                              latency, prefixes)
-            self.exclude_relock(epoch, streams, sessions)
+        # Every read variant that the copies allow is aligned, and the frames pick
+        # among the outcomes where they differ
+        variants = self.copy_read_variants(crossings, reads, windows)
+        results = []
+        for number, variant in enumerate(variants):
+            notes = len(self.playback_notes)
+            results.append(self.align_lanes(epoch, streams, variant, settings, seen,
+                                            first=number == 0))
+            if number:
+                del self.playback_notes[notes:]
+        aligned, in_armings = results[0]
+        choices = {}
+        if len(results) > 1:
+            aligned, choices = self.merge_read_variants(crossings, [r[0] for r in results],
+                                                        seen, copy_latency)
         if any(result.choices for result in aligned):
             mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
             latency = self.place(crossings, mine, seen, report=False) if mine else None
@@ -164,7 +173,8 @@ class Checker:
             outcomes = [aligned[lane][crossing.index] for lane in lanes]
             if crossing.excluded is None and not all(o[2] for o in outcomes):
                 crossing.excluded = RULE_LANE
-            self.counters.lane_statuses(epoch.number, crossing, outcomes)
+            self.counters.lane_statuses(epoch.number, crossing, outcomes,
+                                        choices.get(crossing.index))
 
         mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
         if mine:
@@ -205,6 +215,9 @@ class Checker:
                     placed.add(frame_cycle)
                     self.case(crossing, "output frame", "none (crossing cut short by a phase move)",
                               f"frame at cycle {frame_cycle}")
+                continue
+            if crossing.unread:
+                self.unread += 1
                 continue
             if crossing.excluded is not None:
                 self.excluded[crossing.excluded] += 1
@@ -275,9 +288,164 @@ class Checker:
 
         for arming in in_armings:
             self.check_in_spy(arming, crossings, aligned)
-        for arming in spy.armings:
+        for arming in self.timeline.spy.armings:
             if arming.epoch == epoch.number and arming.spy == "out":
                 self.check_out_spy(arming, crossings, latency, frames, failed_masks)
+
+    # ------------------------------------------------------------------------
+    # Copies of ALIGN_LATENCY and LANE_ENABLE
+    # ------------------------------------------------------------------------
+    def align_lanes(self, epoch, streams, reads, settings, seen, first):
+        """Lane outcomes of one list of reads, with playback where it is enabled."""
+        crossings = epoch.crossings
+        lanes = range(self.build.num_lanes)
+        spy = self.timeline.spy
+        sessions = [s for s in spy.sessions if s.epoch == epoch.number]
+
+        # The lanes run once up to the first enabling write, and every alignment
+        # goes on from there
+        prefixes = None
+        if sessions:
+            split = min(session.on_low for session in sessions)
+            prefixes = [lane_prefix(streams[lane], reads[lane], settings, epoch.release,
+                                    epoch.stop, split) for lane in lanes]
+        aligned = align_epoch(streams, reads, settings, epoch.release, epoch.stop, prefixes)
+        in_armings = [a for a in spy.armings if a.epoch == epoch.number and a.spy == "in"]
+        if sessions:
+            before = [a for a in in_armings
+                      if not a.armed or a.stopped is not None and a.stopped < sessions[0].on_low]
+            if first:
+                for arming in before:
+                    self.check_in_spy(arming, crossings, aligned)
+            in_armings = [a for a in in_armings if a not in before]
+            mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
+            latency = self.place(crossings, mine, seen, report=False) if mine else None
+            aligned = self.playback_alignment(epoch, streams, reads, settings, sessions, seen,
+                                              latency, prefixes)
+            if first:
+                self.exclude_relock(epoch, streams, sessions)
+        return aligned, in_armings
+
+    def place_align_copies(self, epoch, seen, latency):
+        """Old or new ALIGN_LATENCY of every crossing in flight at a copy, from the frames.
+
+        The crossings in flight are those of the physics copy rule. Their reads, in
+        order, must follow COPY_READS_RAISE or COPY_READS_LOWER. A crossing without a
+        frame at a lower is marked unread, and its read is taken at the old value or
+        not at all. A copy whose crossings cannot all be placed falls back to the
+        physics copy rule. Returns (copy, crossings in flight) for the others.
+        """
+        end = self.logs.end_cycle if self.logs.end_known else self.logs.end_cycle - 9
+        windows = []
+        for copy in epoch.align_copies:
+            low, high = copy.cycle - INFLIGHT_CYCLES, copy.cycle + CROSSING_CYCLES
+            members = [c for c in epoch.crossings if low <= c.cycle <= high]
+            old = copy.old.scalars["ALIGN_LATENCY"]
+            new = copy.new.scalars["ALIGN_LATENCY"]
+            if (latency is None or not members
+                    or any(c.excluded is not None or c.cut for c in members)
+                    or members[-1].cycle + max(old, new) + 16 + latency >= min(end, epoch.stop)):
+                epoch.exclusions.append((low, high, RULE_COPY))
+                for crossing in members:
+                    if crossing.excluded is None:
+                        crossing.excluded = RULE_COPY
+                continue
+            windows.append((copy, members))
+            if old == new:
+                continue
+            marks = ""
+            for crossing in members:
+                mark = "-"
+                for symbol, value in (("o", old), ("n", new)):
+                    frame = seen.get(crossing.cycle + value + 8 + latency)
+                    if frame is not None and (frame[0] >> 38 & 0xFFF, frame[0] >> 6 & 0xFFFFFFFF) \
+                            == (crossing.data_bcn, crossing.data_orbit):
+                        mark = symbol
+                marks += mark
+            rule = COPY_READS_RAISE if new > old else COPY_READS_LOWER
+            if not re.fullmatch(rule, marks):
+                self.failures.append(
+                    f"ALIGN_LATENCY {old} to {new} copied in cycle {copy.cycle}: the crossings in "
+                    f"flight from cycle {members[0].cycle} are read {marks} (o old, n new, - no "
+                    f"frame), outside {rule} (Dubreka-CJT Interface, section 5.3)")
+            for crossing, mark in zip(members, marks):
+                value = new if mark == "n" else old
+                crossing.align_latency = value
+                crossing.t0 = crossing.cycle + value + 8
+                crossing.unread = mark == "-"
+            self.align_notes.append(
+                f"ALIGN_LATENCY {old} to {new} copied in cycle {copy.cycle}: crossings in flight "
+                f"from cycle {members[0].cycle} read {marks}")
+        return windows
+
+    def copy_read_variants(self, crossings, reads, windows):
+        """Lists of reads for every way the copies allow.
+
+        An unread crossing is read at the old value or not at all, and a crossing in
+        flight at a copy of LANE_ENABLE takes the old or the new enables.
+        """
+        variants = [reads]
+        if any(c.unread for c in crossings):
+            skipped = [list(lane_reads) for lane_reads in reads]
+            for lane_reads in skipped:
+                for crossing in crossings:
+                    if crossing.unread:
+                        lane_reads[crossing.index] = None
+            variants.append(skipped)
+        toggled = [(copy, members) for copy, members in windows
+                   if any(copy.old.lane_enabled(lane) != copy.new.lane_enabled(lane)
+                          for lane in range(self.build.num_lanes))]
+        if not toggled:
+            return variants
+        result = []
+        for variant in variants:
+            for side in ("old", "new"):
+                changed = [list(lane_reads) for lane_reads in variant]
+                for copy, members in toggled:
+                    physics = getattr(copy, side)
+                    for lane, lane_reads in enumerate(changed):
+                        for crossing in members:
+                            read = lane_reads[crossing.index]
+                            if read is not None:
+                                lane_reads[crossing.index] = (read[0], read[1],
+                                                              physics.lane_enabled(lane), read[3])
+                result.append(changed)
+        return result
+
+    def merge_read_variants(self, crossings, results, seen, latency):
+        """One outcome per lane and crossing, and the statuses that its counters may take.
+
+        Where the variants differ, the outcome whose failed-lane bit the frame shows
+        is taken, and every status with that bit stays open for the counters. A
+        crossing without a read counts nothing.
+        """
+        merged = []
+        choices = {}
+        for lane in range(self.build.num_lanes):
+            lane_results = LaneResults()
+            lane_results.choices = results[0][lane].choices
+            for index in range(len(crossings)):
+                options = []
+                for result in results:
+                    status, words, _ = result[lane][index]
+                    if (status, words) not in options:
+                        options.append((status, words))
+                decided = all(result[lane][index][2] for result in results)
+                if len(options) > 1:
+                    crossing = crossings[index]
+                    observed = None
+                    if latency is not None and not crossing.unread:
+                        observed = seen.get(crossing.t0 + latency)
+                    if observed is not None:
+                        failed = bool(frame_failed_mask(observed) >> lane & 1)
+                        shown = [o for o in options if o[0] is not None
+                                 and (o[0] != STATUS_GOOD) == failed]
+                        options = shown or options
+                    choices.setdefault(index, {})[lane] = {status for status, _ in options}
+                status, words = next((o for o in options if o[0] is not None), options[0])
+                lane_results.append((status, words, decided))
+            merged.append(lane_results)
+        return merged, choices
 
     def follow_changes(self, crossings, compared_ht):
         """Compared frames from each cut crossing or ALIGN_LATENCY change to the next."""
@@ -456,7 +624,7 @@ class Checker:
         def word(index, entry_word, apb_word):
             if index >= len(crossings):
                 return SKIP_END
-            if crossings[index].excluded is not None:
+            if crossings[index].excluded is not None or crossings[index].unread:
                 return SKIP_EXCLUDED
             lane, half = divmod(apb_word, 2)
             if lane >= self.build.num_lanes:
@@ -469,7 +637,7 @@ class Checker:
             return words[entry_word] >> (32 * half) & MASK32
 
         def failed(index):
-            if index >= len(crossings):
+            if index >= len(crossings) or crossings[index].unread:
                 return None
             outcomes = [aligned[lane][index] for lane in lanes]
             if not all(o[2] for o in outcomes):
@@ -587,6 +755,8 @@ class Checker:
                 if session.off_low is not None and crossings[index].cycle >= session.off_low:
                     continue
                 for lane in range(num_lanes):
+                    if reads[lane][index] is None:
+                        continue
                     read_cycle, _, enabled, limit = reads[lane][index]
                     reads[lane][index] = (read_cycle, tag, enabled, limit)
             silent.append((session.on_low, cut_late))
@@ -758,7 +928,11 @@ class Checker:
                   f"failures")
             for reason, count in sorted(spies.words_skipped.items()):
                 print(f"  spy word not compared {count:6d}  {reason}")
-            for note in spies.notes + self.playback_notes + self.met_notes + self.copy_notes:
+            if self.unread:
+                print(f"copies     {self.unread} crossings without a frame at a lowered "
+                      f"ALIGN_LATENCY, records not compared")
+            for note in (spies.notes + self.playback_notes + self.met_notes + self.copy_notes
+                         + self.align_notes):
                 print(f"note       {note}")
             for case in spies.cases:
                 self.case(*case)

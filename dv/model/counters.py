@@ -67,12 +67,22 @@ class CounterCheck:
     # ------------------------------------------------------------------------
     # Events
     # ------------------------------------------------------------------------
-    def lane_statuses(self, epoch, crossing, outcomes):
+    def lane_statuses(self, epoch, crossing, outcomes, choices=None):
+        """choices gives, for a lane left open by a copy, every status it may have had.
+
+        A status of None stands for no read, which counts nothing.
+        """
         read_cycle = crossing.cycle + crossing.align_latency
         sure = crossing.excluded is None and not crossing.cut
         for lane, (status, _, decided) in enumerate(outcomes):
             base = LANE_BASE + LANE_STRIDE * lane
-            if sure and decided:
+            options = choices.get(lane) if choices else None
+            if sure and decided and options is not None:
+                for option in options:
+                    if option in LANE_COUNTER_OFFSET:
+                        self.series_for(epoch, base + LANE_COUNTER_OFFSET[option]).add(
+                            read_cycle, len(options) == 1)
+            elif sure and decided:
                 if status in LANE_COUNTER_OFFSET:
                     self.series_for(epoch, base + LANE_COUNTER_OFFSET[status]).add(read_cycle, True)
             else:

@@ -349,6 +349,10 @@ class LaneRun:
         self.position, self.change, self.current = position, change, current
 
     def read(self, read):
+        # A crossing that a lowered ALIGN_LATENCY may skip is tried without its read
+        if read is None:
+            self.reads_done += 1
+            return None, None
         read_cycle, expected, enabled, bcn_limit = read
         horizon = read_cycle - READ_MARGIN
         self.push_until(horizon)
@@ -423,7 +427,7 @@ def lane_prefix(stream, reads, settings, start, stop, split):
     run = LaneRun(stream, settings, start, stop, copies)
     results = []
     for read in reads:
-        if read[0] >= split:
+        if read is not None and read[0] >= split:
             break
         results.append(run.read(read) + (True,))
         if run.spawned:

@@ -215,9 +215,11 @@ class ReadoutCheck:
         # phase move never writes (section 3.1)
         if target >= 0 and epoch.crossings[target].cut:
             self.skip("header labels of a crossing cut short by a phase move")
+        elif target >= 0 and epoch.crossings[target].unread:
+            self.skip("header labels of a crossing left unread at a lowered ALIGN_LATENCY")
         elif words[1] >> 32 & 0x1FF != target % SEQ_MOD:
             self.fail(crossing, "sequence number t", target % SEQ_MOD, words[1] >> 32 & 0x1FF)
-        if target >= 0 and not epoch.crossings[target].cut:
+        if target >= 0 and not epoch.crossings[target].cut and not epoch.crossings[target].unread:
             triggered = epoch.crossings[target]
             if header >> 32 & 0xFFF != triggered.data_bcn:
                 self.fail(crossing, "data BCN of t", triggered.data_bcn, header >> 32 & 0xFFF)
@@ -233,6 +235,9 @@ class ReadoutCheck:
             source = epoch.crossings[index]
             if source.cut:
                 self.skip("row of a crossing cut short by a phase move, never written")
+                continue
+            if source.unread:
+                self.skip("row of a crossing left unread at a lowered ALIGN_LATENCY")
                 continue
             expected = self.records.get((epoch.number, index))
             if expected is None:

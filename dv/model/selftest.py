@@ -615,6 +615,7 @@ def test_close_accepts():
         crossing.data_orbit = index // 64
         crossing.physics = physics
         crossing.cut = index == 120
+        crossing.unread = False
         crossing.excluded = None
         crossing.ecr = 0
         crossing.l1a = index in (110, 120, 121, 122, 220)

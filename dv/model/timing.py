@@ -39,6 +39,9 @@ OUTPUT_ONLY = {"EG_SEED_THRESHOLD", "EG_HAD_FRACTION", "EG_ISO_FRACTION", "JET_S
 # Lock settings judge whole link frames (section 5.1), and the lane receivers follow
 # both values across a copy, so a copy of these alone excludes no crossing
 LOCK_ONLY = {"LOCK_GOOD", "LOCK_BAD"}
+# A copy of these, with or without the lock settings, is followed crossing by crossing
+# (AlignCopy) rather than excluded
+ALIGN_ONLY = LOCK_ONLY | {"ALIGN_LATENCY", "LANE_ENABLE0", "LANE_ENABLE1"}
 RULE_RESET = "in flight at a core reset (phase 0 within 100 cycles before the assertion)"
 
 
@@ -67,6 +70,15 @@ class Crossing:
     alt_physics: object = None
     alt_group: int = -1
     cut: bool = False
+    unread: bool = False
+
+
+@dataclass
+class AlignCopy:
+    """A copy that changed ALIGN_LATENCY or LANE_ENABLE and nothing but the lock settings."""
+    cycle: int
+    old: object
+    new: object
 
 
 @dataclass
@@ -91,6 +103,7 @@ class Epoch:
     crossings: list = field(default_factory=list)
     exclusions: list = field(default_factory=list)
     state_changes: list = field(default_factory=list)
+    align_copies: list = field(default_factory=list)
 
 
 class Timeline:
@@ -346,10 +359,13 @@ class Timeline:
             self.set_state(cycle, RUN_IDLE)
 
     def commit(self, cycle):
+        old = self.regs.active
         changed = self.regs.commit()
         self.alternative = None
         self.close_pending("commit", cycle)
-        if set(changed) - LOCK_ONLY:
+        if set(changed) - LOCK_ONLY and set(changed) <= ALIGN_ONLY:
+            self.epoch.align_copies.append(AlignCopy(cycle, old, self.regs.active))
+        elif set(changed) - LOCK_ONLY:
             self.epoch.exclusions.append((cycle - INFLIGHT_CYCLES, cycle + CROSSING_CYCLES,
                                           RULE_COPY))
         if any(kind in ("scalar", "cal", "trig") for kind, _ in self.uncertain_keys):

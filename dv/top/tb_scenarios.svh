@@ -649,3 +649,4 @@ endtask
 `include "tb_scen_esums.svh"
 `include "tb_scen_spy.svh"
 `include "tb_scen_timing_move.svh"
+`include "tb_scen_align_faults.svh"

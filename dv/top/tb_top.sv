@@ -326,7 +326,8 @@ module tb_top;
       default: begin
         if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
             !scenario.spy_test_cycles(test_name, max_cycles) &&
-            !scenario.timing_move_test_cycles(test_name, max_cycles)) begin
+            !scenario.timing_move_test_cycles(test_name, max_cycles) &&
+            !scenario.align_faults_test_cycles(test_name, max_cycles)) begin
           fail($sformatf("unknown test %s", test_name));
           max_cycles = 0;
         end
@@ -358,6 +359,7 @@ module tb_top;
       default: begin
         scenario.run_spy_test(test_name, handled);
         if (!handled) scenario.run_timing_move_test(test_name, handled);
+        if (!handled) scenario.run_align_faults_test(test_name, handled);
         if (!handled) scenario.run_ctrl_test(test_name);
       end
     endcase

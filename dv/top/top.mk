@@ -17,6 +17,7 @@ TOP_TEST_NAMES += spy_default playback_default playback_reset spy_overwrite spy_
 TOP_TEST_NAMES += spy_marker_lane esums_clamp_small
 TOP_TEST_NAMES += phase_move_run run_edge_accept orbit_length_phase
 TOP_TEST_NAMES += relock_lower_counts align_latency_change align_latency_counters
+TOP_TEST_NAMES += align_faults align_playback
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
@@ -57,6 +58,9 @@ TOP_CONFIG_relock_lower_counts := small
 TOP_ARGS_relock_lower_counts   := +pclk_same
 TOP_CONFIG_align_latency_change   := small
 TOP_CONFIG_align_latency_counters := small
+TOP_CONFIG_align_faults           := small
+TOP_CONFIG_align_playback         := small
+TOP_ARGS_align_playback           := +pclk_same
 
 .PHONY: top-build $(TOP_TESTS)
 
