@@ -484,6 +484,13 @@ EVENT_COUNT read.
                                    for 150 crossings.
    ``top-align_latency_counters``  The same changes, with every lane counter cleared before
                                    each one and required to read 0 ten crossings after its copy.
+   ``top-align_faults``            In IDLE, ALIGN_LATENCY is changed from 34 to 28, 33, 29 and 34
+                                   while one lane is disabled and enabled again by the same
+                                   copies. Two CRC errors on one lane and four lost frames on
+                                   another fall on crossings in flight at each copy, and the lane
+                                   counters are read after each copy.
+   ``top-align_playback``          The same changes while the input spy plays 16 captured
+                                   crossings, one of them with a CRC error on one lane.
    ==============================  ==============================================================
 
 Both ``top-phase_move_run`` and ``top-align_latency_change`` set ``follow_min``
@@ -509,8 +516,10 @@ those listed in the last column.
    Strobe phase move         Any          ``top-phase_move_run`` (eight        The cut crossing
                                           moves in RUNNING),
                                           ``top-ctrl_flywheel`` (one move)
-   ALIGN_LATENCY copy        IDLE,        ``top-align_latency_change`` (two    Crossings in flight at the
-                             STARTING     lower and three higher values),      copy
+   ALIGN_LATENCY copy        IDLE,        ``top-align_latency_change`` (two    At a lower, the crossing at
+                             STARTING     lower and three higher values),      the switch that has no frame,
+                                          ``top-align_faults``,                and in ``top-lanes`` every
+                                          ``top-align_playback``,              crossing in flight at the copy
                                           ``top-lanes`` (30 to 32, default
                                           build)
    Core reset alone          Any          ``top-resets`` (default build),      Crossings in flight at the
@@ -527,15 +536,21 @@ those listed in the last column.
    Orbit-marker move         Any          ``top-ctrl_flywheel``                None
    ========================  ===========  ===================================  ==============================
 
-Only ``top-phase_move_run`` and ``top-align_latency_change`` require a number
-of compared frames after each change. In the other tests the frames after a
+Only ``top-phase_move_run``, ``top-align_latency_change``, ``top-align_faults``
+and ``top-align_playback`` require a number of compared frames after each
+change. In the other tests the frames after a
 change are compared for as long as the test runs on.
 
 Every ALIGN_LATENCY value serves every skew, so a single read of a crossing in
 flight at the copy finds its frame at the old value and at the new one, and a
-lane that is locked and receives good frames can only be good. The reference model allows any lane
-status for those crossings, so ``top-align_latency_counters`` makes the exact
-check in the testbench.
+lane that is locked and receives good frames can only be good. The reference
+model places the read of every crossing in flight at a copy that changes only
+ALIGN_LATENCY, LANE_ENABLE and the lock settings from the cycles of the output
+frames, and compares its frame and lane statuses. Only the counters of the
+crossing that a lower leaves without a frame stay open (Dubreka-CJT Top-Level
+Testbench, section 3.1). ``top-lanes`` copies
+ALIGN_LATENCY together with other physics registers, so its crossings in
+flight are still excluded.
 
 ``unit-link_rx`` copies ALIGN_LATENCY 25 times while crossings flow, across 28
 to 34 with every step from +1 to +6 and from -1 to -6, at every phase of the
