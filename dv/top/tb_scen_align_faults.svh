@@ -30,14 +30,12 @@ endtask
 localparam int ALIGN_STEPS = 4;
 localparam int ALIGN_STEP_VALUES[ALIGN_STEPS] = '{28, 33, 29, 34};
 
-// Three different lanes from 1 up, so that lane 0 keeps the playback crossing number
-function automatic void pick_fault_lanes(output int crc_lane, output int loss_lane,
-                                         output int off_lane);
-  crc_lane = $urandom_range(NUM_LANES - 1, 1);
-  do loss_lane = $urandom_range(NUM_LANES - 1, 1); while (loss_lane == crc_lane);
-  do off_lane = $urandom_range(NUM_LANES - 1, 1); while (off_lane inside {crc_lane, loss_lane});
-  note($sformatf("CRC lane %0d, loss lane %0d, lane %0d disabled at every other copy",
-                 crc_lane, loss_lane, off_lane));
+// Faulty lanes are drawn from 1 up, so that lane 0 keeps the playback crossing number
+function automatic int pick_lane(ref int taken[$]);
+  int lane;
+  do lane = $urandom_range(NUM_LANES - 1, 1); while (lane inside {taken});
+  taken.push_back(lane);
+  return lane;
 endfunction
 
 // ALIGN_LATENCY and LANE_ENABLE0 for the next copy, written ten crossings after a boundary
@@ -101,12 +99,17 @@ task automatic test_align_faults();
   int crc_lane;
   int loss_lane;
   int off_lane;
+  int taken[$];
   int crc_frames = 2;
   int loss_frames = 4;
   bit lower;
 
   phy.random_skews();
-  pick_fault_lanes(crc_lane, loss_lane, off_lane);
+  crc_lane  = pick_lane(taken);
+  loss_lane = pick_lane(taken);
+  off_lane  = pick_lane(taken);
+  note($sformatf("CRC lane %0d, loss lane %0d, lane %0d disabled at every other copy",
+                 crc_lane, loss_lane, off_lane));
   write_thresholds();
   write_trig(0);
   write_calibration(16);
@@ -162,8 +165,8 @@ endtask
 // CRC frame then comes back every 16 crossings, whatever the copy.
 task automatic test_align_playback();
   int     crc_lane;
-  int     loss_lane;
   int     off_lane;
+  int     taken[$];
   int     crc_entries;
   int     crc_lanes[$];
   int     plays;
@@ -171,7 +174,9 @@ task automatic test_align_playback();
   frame_t frame;
 
   phy.random_skews();
-  pick_fault_lanes(crc_lane, loss_lane, off_lane);
+  crc_lane = pick_lane(taken);
+  off_lane = pick_lane(taken);
+  note($sformatf("CRC lane %0d, lane %0d disabled at every other copy", crc_lane, off_lane));
   write_thresholds();
   write_trig(0);
   write_calibration(16);
