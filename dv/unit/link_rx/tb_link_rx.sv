@@ -153,6 +153,10 @@ module tb_link_rx;
   bit               out_delivered  [      HISTORY] [        NL];
   int               out_queue      [            $];
 
+  // Words of one crossing as the aligner delivered them
+  int               watch_n;
+  frame_t           watch_words    [           NL];
+
   // ==========================================================================
   // Configuration as the testbench wrote it
   // ==========================================================================
@@ -687,6 +691,9 @@ module tb_link_rx;
                xing_tags[n]);
       errors++;
     end
+    if (n == watch_n) begin
+      for (int l = 0; l < NL; l++) watch_words[l][w] = align_data[l];
+    end
     for (int l = 0; l < NL; l++) begin
       int s;
       s = out_status[n%HISTORY][l];
@@ -828,18 +835,18 @@ module tb_link_rx;
       pb_valid[l]   = pins && play_valid[l][cyc];
       pb_data[l]    = pb_valid[l] ? play_data[l][cyc] : lane_word_t'({$urandom, $urandom});
     end
-    pb_active    = play_on[cyc];
-    xing_start   = (start_at[cyc] != 0);
+    pb_active = play_on[cyc];
+    xing_start = (start_at[cyc] != 0);
     // The tag arrives registered, one cycle after its start
     xing_tag     = (cyc > 0 && start_at[cyc-1] != 0) ? xing_tags[start_at[cyc-1]-1] :
                    xing_tag_t'({$urandom, $urandom});
     pb_bcn_valid = (pb_bcn_at[cyc] != 0);
-    pb_bcn       = pb_bcn_valid ? 8'(pb_bcn_at[cyc] - 1) : 8'($urandom);
-    cfg_commit   = commit_at[cyc];
-    cnt_clear    = clear_at[cyc];
+    pb_bcn = pb_bcn_valid ? 8'(pb_bcn_at[cyc] - 1) : 8'($urandom);
+    cfg_commit = commit_at[cyc];
+    cnt_clear = clear_at[cyc];
 
     // Core reset drops every crossing in flight and the configuration
-    rst_n        = !reset_at[cyc];
+    rst_n = !reset_at[cyc];
     if (reset_at[cyc]) begin
       model_reset();
       shadow = reset_config();
@@ -1049,6 +1056,19 @@ module tb_link_rx;
     end
   endtask
 
+  // The delivered words of the watched crossing against the frame the PHY
+  // model sent, so that the receiver model plays no part
+  task automatic expect_sent_words(input int lane, input string label);
+    for (int w = 0; w < WORDS; w++) begin
+      checks++;
+      if (watch_words[lane][w] !== sent[watch_n%HISTORY][lane][w]) begin
+        $display("ERROR %s: lane %0d crossing %0d word %0d delivered %h, sent %h", label, lane,
+                 watch_n, w, watch_words[lane][w], sent[watch_n%HISTORY][lane][w]);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic wait_crossing_done(input int n);
     while (cyc < xing_cycle[n] + xing_latency[n] + WORDS + 4) @(negedge clk);
     while (cyc < xing_cycle[n] + SKEW_MAX + WORDS + 4) @(negedge clk);
@@ -1244,6 +1264,8 @@ module tb_link_rx;
   int first;
   int reset_cycle;
   int read_cycle;
+  int slip_words;
+  int slip_end;
 
   initial begin
     config_t cfg;
@@ -1279,8 +1301,9 @@ module tb_link_rx;
     active = shadow;
     model_reset();
     copy_watch = 0;
+    watch_n = -1;
     reg_req = '0;
-    rst_n   = 1'b0;
+    rst_n = 1'b0;
     for (int t = 0; t < 5; t++) reset_at[t] = 1'b1;
     while (cyc < 6) @(negedge clk);
 
@@ -1295,7 +1318,7 @@ module tb_link_rx;
     for (int k = 8; k < 40; k++) must_good[k] = 1;
     events[8][1] = EV_DATA;
     first = num_xing;
-    last  = schedule_phase(40, 3564, 100, 0);
+    last = schedule_phase(40, 3564, 100, 0);
     history_case(first, 7);
     wait_crossing_done(last);
     check_lane_registers("power-up lock");
@@ -1393,6 +1416,41 @@ module tb_link_rx;
     for (int i = 1; i < 4; i++) begin
       expect_status(24 + i, first + 6, ST_GOOD, "candidate read across a drop");
       expect_found(24 + i, read_cycle + i, "candidate read across a drop");
+    end
+
+    // Link slips after a LOCK_GOOD = 1 candidate. Lanes 12 to 23 drop lock
+    // with frame 5 and lock on the HUNT candidate of frame 6. Frame 8 then
+    // starts one word early on lanes 12 to 17 and two words early on lanes 18
+    // to 23, so frame 7 fails its CRC and the marker of frame 8 is matched two
+    // or one words after it. The last word of frame 7 steps from one cycle
+    // before the read of crossing 6 to four cycles after it.
+    clear_plan();
+    random_skews();
+    for (int i = 0; i < 12; i++) begin
+      skew[12+i]      = active.align_latency - 21 + i % 6;
+      events[12+i][5] = EV_DATA;
+      events[12+i][8] = EV_SLIP;
+      slip[12+i][8]   = -(1 + i / 6);
+    end
+    first = num_xing;
+    last = schedule_phase(20, 3564, 700, 0);
+    watch_n = first + 6;
+    for (int l = 0; l < NL; l++) watch_words[l] = 'x;
+    for (int l = 0; l < NL; l++) m_found[l].delete();
+    wait_crossing_done(last);
+    check_lane_registers("slip after a candidate");
+    read_cycle = xing_cycle[first+6] + active.align_latency - 3;
+    for (int i = 0; i < 12; i++) begin
+      slip_words = 1 + i / 6;
+      slip_end   = read_cycle - 1 + i % 6;
+      expect_status(12 + i, first + 3, ST_GOOD, "slip after a candidate");
+      expect_found(12 + i, slip_end + 3 - slip_words, "slip after a candidate");
+      if (i % 6 == 0) begin
+        expect_status(12 + i, first + 6, ST_UNLOCKED, "slip before the read");
+      end else begin
+        expect_status(12 + i, first + 6, ST_GOOD, "slip after a candidate");
+        expect_sent_words(12 + i, "slip after a candidate");
+      end
     end
 
     // Shortest latency, one lane past the skew range
