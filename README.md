@@ -82,8 +82,8 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test. Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
 | Coverage, at least 90% of RTL lines and branches | 97.0% of lines and 97.6% of branches; all 61 cover points of the test plan hit (`.ci/run` of commit bfd7305) | `make coverage` |
-| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, 1 waived as equivalent (row 10). Row 31 has since moved from its waiver to an equivalence proof of both sorters at the small build (5 s, against 116 s for its sorter model build). The whole table, then 74 rows with at least three in every unit, last ran at commit 9a029e9: 64 killed by tests or a property check, 8 proved equivalent, 2 waived, none surviving (50.6 minutes with 2 jobs beside a layout). After the readout, lane receiver and timing changes, their 24 rows (with five new hand rows for the changed logic) ran again one at a time: 20 killed and 4 proved equivalent, none surviving. The tower calibration rows (32 and 39 to 42) and rows 4, 10 and 22 of the link receiver ran again one at a time at commit 0b23698: 7 killed and row 10 waived as equivalent, none surviving. Every kill of these units that stopped first at an assertion of the design (rows 2, 7, 11, 12, 32, 42, 72, 78 to 80 and 82) was run again with the design assertions off, and the testbench caught each one. Hand row 83, for the aligner fix of ALIGN_LATENCY copies, is killed by `unit-link_rx` with the design assertions on and off. Rows 9 and 73 (register bridge) were not run again after the bridge fix | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 656b869 on a clean clone with an empty HOME and nothing else running: on two cores (`taskset -c 0,1`, `JOBS=2`) passed in 53.8 minutes with 99.8 minutes of processor time and a peak of 4.3 GB (model builds 29.7 minutes, tests 7.7 minutes, then coverage, proofs and mutants); on eight cores passed in 19.4 minutes (model builds 12.0 minutes, tests 5.6 minutes). `.ci/run` of commit bfd7305 on a clean clone with an empty HOME passed in 15.3 minutes on eight cores (`JOBS=8`, model builds 9.9 minutes, 66 tests in 2.6 minutes, peak 4.3 GB). The later additions (eight unit models, ten small-build top-level tests, the testbench lint) were not timed on two cores | `.ci/run` |
+| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, 1 waived as equivalent (row 10). Row 31 has since moved from its waiver to an equivalence proof of both sorters at the small build (5 s, against 116 s for its sorter model build). The whole table, then 74 rows with at least three in every unit, last ran at commit 9a029e9: 64 killed by tests or a property check, 8 proved equivalent, 2 waived, none surviving (50.6 minutes with 2 jobs beside a layout). After the readout, lane receiver and timing changes, their 24 rows (with five new hand rows for the changed logic) ran again one at a time: 20 killed and 4 proved equivalent, none surviving. The tower calibration rows (32 and 39 to 42) and rows 4, 10 and 22 of the link receiver ran again one at a time at commit 0b23698: 7 killed and row 10 waived as equivalent, none surviving. Every kill of these units that stopped first at an assertion of the design (rows 2, 7, 11, 12, 32, 42, 72, 78 to 80 and 82) was run again with the design assertions off, and the testbench caught each one. Hand row 83, for the aligner fix of ALIGN_LATENCY copies, is killed by `unit-link_rx` with the design assertions on and off. Rows 9 and 73 (register bridge) ran again at commit c5b91a1 and were killed with the design assertions on and off, and row 74 was killed with them off | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 52e94ec on a clean clone with an empty HOME: on two cores (`taskset -c 0,1`, `JOBS=2`, with synthesis and gate-level checks on the other six cores) passed in 50.5 minutes with 84.8 minutes of processor time and a peak of 4.3 GB (model builds 22.9 minutes, 67 tests in 5.5 minutes, then coverage, proofs and mutants). `.ci/run` of commit bfd7305 on a clean clone with an empty HOME passed in 15.3 minutes on eight cores (`JOBS=8`, model builds 9.9 minutes, 66 tests in 2.6 minutes, peak 4.3 GB) | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 `syn/README.rst`. Both builds were synthesized at commit 52e94ec, whose RTL is
@@ -169,7 +169,7 @@ feature.
 - The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate model has a proof of its own (`dv/unit/tower_cal_regs/formal/clock_gate.sby`), which is run by hand with sby and is not part of `make formal`.
-- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 2, 7, 11, 12, 32, 42, 45, 47, 55, 59, 61, 62, 72 to 74, 78 to 80 and 82 are first stopped by an assertion of the design. Each of them except rows 73 and 74 was run once with the assertions of the design off (`scripts/mutants.py run --no-design-asserts`), and rows 73 and 74 in an earlier run in which the assertions reported but did not stop the run, and the test's own checks failed every copy. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught only by the directed link receiver case of a candidate read across a lock drop (three errors on two lanes), so a change to the timing of that case could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open, and no lane error, playback or disabled lane occurs while ALIGN_LATENCY moves. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
+- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 2, 7, 9, 11, 12, 32, 42, 45, 47, 55, 59, 61, 62, 72 to 74, 78 to 80 and 82 are first stopped by an assertion of the design. Each was run once with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open, and no lane error, playback or disabled lane occurs while ALIGN_LATENCY moves. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
 - `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). Its lane 1 locks under the old value before the copy, so `top-relock_lower_counts` judges each lane on its own. It lowers LOCK_GOOD while four lanes hold counts of 10, 8, 5 and 2, and a lane that took the new value one copy late would fail alone. At seeds 1 to 12 the lanes lock on good frames 11, 9, 6 and 5, which shows the rule above, at and below the new value. Because the specification lets each lane switch on any frame of its window, a lane that took the new value early but locked later inside the window cannot be told from one that switched later. `top-phase_move_run` spaces its eight moves 66 crossings apart, and the reference model requires at least 50 compared frames, an orbit boundary and a frame with HT above 0 after each cut, and the same after each change in `top-align_latency_change`, which lowers and raises ALIGN_LATENCY in IDLE while crossings flow. The reference model allows any lane status for crossings in flight at an ALIGN_LATENCY copy, so `top-align_latency_counters` checks the lane counters exactly in the testbench. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
 - The reference model keeps each spy memory across captures and window writes and compares every read-back word whose value the specification gives. Input spy words of a lane that is disabled, unlocked or without a complete frame of the expected crossing are undefined and not compared. The specification does not say what a core reset leaves in the spy memory, so rows not written since the last core reset are not compared either. `make top-<test>` prints the count of words not compared with each reason. At seeds 1 and 2 the only such word in the six spy and playback tests of the small build is one output spy word in `top-playback`. After a spy is armed again before its stop is seen, the model compares none of that spy's words until the next capture.
