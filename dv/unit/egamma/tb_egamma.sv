@@ -554,6 +554,35 @@ module tb_egamma;
     end
   endtask
 
+  // Saturated hadronic layers in the 3x3 window and in the ring leave sat
+  // clear, because only EM values count for a cluster. The largest hadronic
+  // fraction keeps the seed.
+  task automatic run_hadronic_saturation();
+    for (int n = 0; n < 4; n++) begin
+      expected_t expected;
+      int        seeds;
+      int        r;
+      int        c;
+      clear_array();
+      r = core_row();
+      c = core_column();
+      em[r][c] = 1000;
+      em[r][c+1] = 900;
+      if (n % 2 == 0) had[r+1][c-1] = ET_LIMIT;
+      if (n >= 2) had[r-2][c+2] = ET_LIMIT;
+      reference(expected, seeds);
+      expect_objects(1, "hadronic saturation");
+      for (int b = 0; b < CORE_GROUPS; b++) begin
+        for (int i = 0; i < EG_BATCH; i++) begin
+          if (expected[b][i].valid && (expected[b][i].sat || expected[b][i].et != 16'd1900)) begin
+            fail($sformatf("hadronic saturation: reference object %h", expected[b][i]));
+          end
+        end
+      end
+      send_crossing();
+    end
+  endtask
+
   task automatic run_threshold();
     for (int n = 0; n < 6; n++) begin
       clear_array();
@@ -623,6 +652,10 @@ module tb_egamma;
     run_saturated();
     run_boundaries();
     run_threshold();
+    drain();
+    configure(EG_SEED_THRESHOLD_RESET, 255, EG_ISO_FRACTION_RESET);
+    commit();
+    run_hadronic_saturation();
     drain();
 
     // Write in the commit cycle

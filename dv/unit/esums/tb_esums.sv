@@ -30,6 +30,8 @@ module tb_esums;
   localparam int CLAMP_LAYER     = 1000;
   localparam int CLAMP_TOTAL_MAX = 64000;
   localparam int OTHER_TRIG_MAX  = 500;
+  localparam int LIMIT_LAYER     = 1022;
+  localparam int LIMIT_THRESHOLD = 1000;
   // verilog_format: on
 
   typedef enum int {
@@ -598,6 +600,151 @@ module tb_esums;
   endtask
 
   // --------------------------------------------------------------------------
+  // Limits of ET and HT, and the flags of single towers and jets
+  // --------------------------------------------------------------------------
+  // Crossing of the given towers and jet candidates
+  task automatic run_directed(input int em[ETA][PHI], input int had[ETA][PHI],
+                              input jet_cand_t jets[NUM_JET_TILES], output sums_t expected);
+    rows_item_t rows_item;
+    jets_item_t jets_item;
+    expect_t    item;
+    rows_item.em    = em;
+    rows_item.had   = had;
+    rows_item.start = cycle + 4;
+    jets_item.jets  = jets;
+    jets_item.start = rows_item.start + jet_delay;
+    item.sums       = reference(rows_item.em, rows_item.had, jets_item.jets);
+    item.due_cycle  = jets_item.start + CORE_GROUPS - 1 + SUMS_LATENCY;
+    expected        = item.sums;
+    expect_queue.push_back(item);
+    row_queue.push_back(rows_item);
+    jet_queue.push_back(jets_item);
+    wait_for_sums();
+  endtask
+
+  // Core towers carry exactly the given total in unsaturated layers, and the
+  // halo carries small towers that must not count
+  function automatic void fill_core(input int total, output int em[ETA][PHI],
+                                    output int had[ETA][PHI]);
+    int left;
+    left = total;
+    for (int r = 0; r < ETA; r++) begin
+      for (int p = 0; p < PHI; p++) begin
+        if (r >= HALO && r < HALO + CORE_ETA && p >= HALO && p < HALO + CORE_PHI) begin
+          em[r][p]  = (left > LIMIT_LAYER) ? LIMIT_LAYER : left;
+          left      = left - em[r][p];
+          had[r][p] = (left > LIMIT_LAYER) ? LIMIT_LAYER : left;
+          left      = left - had[r][p];
+        end else begin
+          em[r][p]  = random_layer(TOWERS_SMALL);
+          had[r][p] = random_layer(TOWERS_SMALL);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void no_jets(output jet_cand_t jets[NUM_JET_TILES]);
+    foreach (jets[k]) jets[k] = '0;
+  endfunction
+
+  function automatic jet_cand_t make_jet(input int energy, input bit sat);
+    jet_cand_t jet;
+    jet           = '0;
+    jet.et_sub    = JET_SUM_W'(energy);
+    jet.obj.valid = 1'b1;
+    jet.obj.sat   = sat;
+    jet.obj.et    = sat ? OBJ_ET_MAX : OBJ_ET_W'(energy);
+    return jet;
+  endfunction
+
+  // The reference must reach the value and flag that the case was built for
+  task automatic check_case(input string name, input int value, input bit flag, input int want,
+                            input bit want_flag);
+    checks++;
+    if (value != want || flag != want_flag) begin
+      fail($sformatf(
+           "case %s built wrong: reference %0d/%0d, case needs %0d/%0d",
+           name,
+           value,
+           flag,
+           want,
+           want_flag
+           ));
+    end
+  endtask
+
+  task automatic limit_cases();
+    int        em       [          ETA] [PHI];
+    int        had      [          ETA] [PHI];
+    jet_cand_t jets     [NUM_JET_TILES];
+    sums_t     expected;
+
+    ht_write(LIMIT_THRESHOLD, 4'hF);
+    commit();
+
+    // ET one below, at and one above the field maximum
+    if (CORE_ETA * CORE_PHI * 2 * LIMIT_LAYER > SUM_MAX) begin
+      for (int extra = -1; extra <= 1; extra++) begin
+        fill_core(SUM_MAX + extra, em, had);
+        no_jets(jets);
+        run_directed(em, had, jets, expected);
+        check_case("ET limit", expected.et, expected.et_sat,
+                   (extra > 0) ? SUM_MAX : SUM_MAX + extra, extra > 0);
+      end
+    end else begin
+      $display("note: ET limit cases skipped, the core holds at most %0d without a saturated layer",
+               CORE_ETA * CORE_PHI * 2 * LIMIT_LAYER);
+    end
+
+    // HT at and above the field maximum, from one jet and from the first
+    // and last tiles
+    fill_core(0, em, had);
+    for (int extra = 0; extra <= 1; extra++) begin
+      no_jets(jets);
+      jets[0] = make_jet(SUM_MAX + extra, 1'b0);
+      run_directed(em, had, jets, expected);
+      check_case("HT limit, one jet", expected.ht, expected.ht_sat, SUM_MAX, extra > 0);
+      no_jets(jets);
+      jets[0]               = make_jet(SUM_MAX / 2 + 1, 1'b0);
+      jets[NUM_JET_TILES-1] = make_jet(SUM_MAX / 2 + extra, 1'b0);
+      run_directed(em, had, jets, expected);
+      check_case("HT limit, two jets", expected.ht, expected.ht_sat, SUM_MAX, extra > 0);
+    end
+
+    // A jet at HT_THRESHOLD counts, and a saturated one just below it neither
+    // counts nor sets the flag
+    no_jets(jets);
+    jets[0]               = make_jet(LIMIT_THRESHOLD, 1'b0);
+    jets[NUM_JET_TILES-1] = make_jet(LIMIT_THRESHOLD - 1, 1'b1);
+    run_directed(em, had, jets, expected);
+    check_case("HT threshold", expected.ht, expected.ht_sat, LIMIT_THRESHOLD, 1'b0);
+    jets[NUM_JET_TILES-1] = make_jet(LIMIT_THRESHOLD, 1'b1);
+    run_directed(em, had, jets, expected);
+    check_case("HT threshold, saturated jet", expected.ht, expected.ht_sat, 2 * LIMIT_THRESHOLD,
+               1'b1);
+
+    // A saturated core tower in a column with zero coefficients sets the ET,
+    // Ex and Ey flags, and a saturated halo tower sets none
+    for (int j = 0; j < CORE_PHI; j++) begin
+      trig_write(j, 1'b0, 0, 4'hF);
+      trig_write(j, 1'b1, 0, 4'hF);
+    end
+    commit();
+    fill_core(100, em, had);
+    em[HALO+CORE_ETA-1][HALO+CORE_PHI-1] = TOWER_MAX;
+    no_jets(jets);
+    run_directed(em, had, jets, expected);
+    check_case("saturated core tower, Ex", expected.ex, expected.ex_sat, 0, 1'b1);
+    check_case("saturated core tower, Ey", expected.ey, expected.ey_sat, 0, 1'b1);
+    fill_core(100, em, had);
+    em[HALO-1][HALO]  = TOWER_MAX;
+    had[HALO][HALO-1] = TOWER_MAX;
+    run_directed(em, had, jets, expected);
+    check_case("saturated halo towers", expected.et,
+               expected.et_sat | expected.ex_sat | expected.ey_sat, 100, 1'b0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sums checker
   // --------------------------------------------------------------------------
   function automatic string show(input sums_t value);
@@ -714,6 +861,9 @@ module tb_esums;
     for (int direction = 0; direction < 4; direction++) begin
       clamp_direction(direction[1], direction[0]);
     end
+
+    // Limits of ET and HT, single saturated towers and jets
+    limit_cases();
 
     // Reset in mid-traffic, then an access in the first cycle after it
     enqueue_crossings(6, TOWERS_FULL, 1'b1, 1'b1);

@@ -22,6 +22,7 @@ module tb_jet #(
   localparam int HALF             = JET_HALF;
   localparam int LAYER_MAX        = 1022;
   localparam int THRESHOLD_MAX_PU = (1 << TOTAL_W) - 1;
+  localparam int LIMIT_RING       = 1800;
   // verilog_format: on
 
   // Jet batches are due by T0+20 and group 0 arrives at T0+5.
@@ -538,6 +539,54 @@ module tb_jet #(
     end
   endtask
 
+  // Jet energy one below, at and one above the field maximum, with no
+  // pile-up and no saturated layer, so that only the clamp can set sat. The
+  // seed tower and its eight neighbours are the largest, which makes the seed
+  // unique and its window exactly the filled block.
+  task automatic energy_limit_cases();
+    tower_array_t towers;
+    int           eta;
+    int           phi;
+    eta = HALO + CORE_ETA / 2;
+    phi = HALO + CORE_PHI / 2;
+    set_thresholds(16, 0);
+    for (int extra = -1; extra <= 1; extra++) begin
+      int        target;
+      int        rest;
+      int        outer;
+      int        base;
+      int        spare;
+      jet_cand_t cand;
+      target = int'(OBJ_ET_MAX) + extra;
+      outer  = JET_WINDOW * JET_WINDOW - 9;
+      rest   = target - 2 * LAYER_MAX - 8 * LIMIT_RING;
+      base   = rest / outer;
+      spare  = rest % outer;
+      towers = tower_source::uniform(0, 0);
+      for (int de = -HALF; de <= HALF; de++) begin
+        for (int dp = -HALF; dp <= HALF; dp++) begin
+          int total;
+          if (de == 0 && dp == 0) begin
+            total = 2 * LAYER_MAX;
+          end else if (de >= -1 && de <= 1 && dp >= -1 && dp <= 1) begin
+            total = LIMIT_RING;
+          end else begin
+            total = base + ((spare > 0) ? 1 : 0);
+            if (spare > 0) spare--;
+          end
+          towers[eta+de][phi+dp] = tower_source::make_tower(total / 2, total - total / 2);
+        end
+      end
+      send_single_seed_case("jet energy at the field maximum", towers);
+      cand = model.cands[(eta-HALO)/JET_TILE][(phi-HALO)/JET_TILE];
+      if (!cand.obj.valid || int'(cand.et_sub) != target || cand.obj.sat != (extra > 0)
+          || int'(cand.obj.et) != ((extra > 0) ? int'(OBJ_ET_MAX) : target)) begin
+        $display("ERROR: energy limit case built wrong, model gives %h for %0d", cand, target);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic register_cases();
     logic [REG_ADDR_W-1:0] jet_hole;
     logic [REG_ADDR_W-1:0] pu_hole;
@@ -692,6 +741,8 @@ module tb_jet #(
     saturation_cases();
     drain();
     pileup_cases();
+    drain();
+    energy_limit_cases();
     drain();
     shadow_cases();
     reset_case();

@@ -18,6 +18,7 @@ module tb_tower_cal;
   localparam int          QUIET_CYCLES    = 8;
   localparam int          LAYERS          = 2;
   localparam int          RANDOM_XINGS    = 200;
+  localparam int          CHAINED_XINGS   = 12;
   localparam int          WATCHDOG_CYCLES = 400000;
   localparam logic [31:0] CAL_FIELDS      = 32'h1FFF_FFFF;
   localparam logic [31:0] CAL_RESET       = 32'(GAIN_RESET) << CAL_GAIN_LSB;
@@ -357,7 +358,10 @@ module tb_tower_cal;
     return $urandom_range(0, 1023);
   endfunction
 
-  task automatic send_crossing(input lane_mask_t fail_mask, input int unsigned idle_after);
+  // With back_to_back set, word 0 of the next crossing follows word 8 in the
+  // next cycle, as the aligner delivers consecutive crossings.
+  task automatic send_crossing(input lane_mask_t fail_mask, input int unsigned idle_after,
+                               input bit back_to_back = 1'b0);
     lane_word_t [NUM_LANES-1:0] frame[WORDS_PER_FRAME];
     expect_t                    item;
     xing_tag_t                  tag;
@@ -412,6 +416,7 @@ module tb_tower_cal;
         stream_queue.push_back(item);
       end
     end
+    if (back_to_back) return;
     @(negedge clk);
     align_valid = 1'b0;
     align_last  = 1'b0;
@@ -628,6 +633,13 @@ module tb_tower_cal;
     send_crossing(random_fail_mask(), 0);
     commit();
     for (int x = 0; x < RANDOM_XINGS; x++) send_crossing(random_fail_mask(), 0);
+    drain();
+
+    // Crossings on consecutive nine-cycle slots, with no idle cycle between
+    // word 8 of one and word 0 of the next
+    for (int x = 0; x < CHAINED_XINGS; x++) begin
+      send_crossing(random_fail_mask(), 0, x < CHAINED_XINGS - 1);
+    end
     drain();
 
     // Writes on and just before the commit edge, in the first, a middle and
