@@ -421,7 +421,7 @@ Every reported object is a 32-bit word.
    [15:0]   et     E_T, 0xFFFF when saturated
    [20:16]  phi    core column of the seed, 0 to CORE_PHI - 1
    [24:21]  eta    core row of the seed, 0 to CORE_ETA - 1
-   [25]     sat    saturated tower or clamped E_T
+   [25]     sat    saturation flag (sections 6.3 and 6.4)
    [26]     iso    isolated (clusters only, 0 for jets)
    [27]     valid  1 for every reported object
    [31:28]  -      0
