@@ -7,7 +7,8 @@
 BUILDS=(default small w7 mid)
 
 # Parameter sweep, one top-level test each (dv/sweep/README.rst)
-SWEEP_BUILDS=(e4p32w7n8 e16p4w9n8 e4p32w9n12 e16p4w7n12 e4p32w7n16 e16p4w9n16)
+SWEEP_BUILDS=(e4p32w7n8 e16p4w9n8 e4p32w9n12 e16p4w7n12 e4p32w7n16 e16p4w9n16
+              e8p20w7n12 e12p12w9n16 e8p28w9n8 e12p24w7n13)
 
 sweep_defines() {
   local name=$1
