@@ -20,7 +20,7 @@ The unit and top-level models are built once, with Verilator line, branch and
 user coverage, and ``make test`` and ``make coverage`` share these models. The
 build makes one model per unit test and two top-level models, the default
 build and the small build (CORE_ETA = 4, CORE_PHI = 8, JET_WINDOW = 7,
-NUM_OBJECTS = 8). The six models of the parameter sweep are built without
+NUM_OBJECTS = 8). The ten models of the parameter sweep are built without
 coverage, because no report reads it. The tests then run in parallel, ``JOBS``
 at a time, longest first by the times of the previous run.
 

@@ -80,7 +80,7 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame; 11 minutes of simulation and 8 minutes and 5.4 GB of model check | `make top-soak` |
 | Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
-| Parameters across their range | Six builds cover CORE_ETA 4 and 16, CORE_PHI 4 and 32, JET_WINDOW 7 and 9, NUM_OBJECTS 8, 12 and 16 and every pairing of the three; each is linted, elaborated and passes a random top-level test. Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
+| Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
 | Coverage, at least 90% of RTL lines and branches | 97.0% of lines and 97.6% of branches; all 61 cover points of the test plan hit (`.ci/run` of commit bfd7305) | `make coverage` |
 | Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, 1 waived as equivalent (row 10). Row 31 has since moved from its waiver to an equivalence proof of both sorters at the small build (5 s, against 116 s for its sorter model build). The whole table, then 74 rows with at least three in every unit, last ran at commit 9a029e9: 64 killed by tests or a property check, 8 proved equivalent, 2 waived, none surviving (50.6 minutes with 2 jobs beside a layout). After the readout, lane receiver and timing changes, their 24 rows (with five new hand rows for the changed logic) ran again one at a time: 20 killed and 4 proved equivalent, none surviving. The tower calibration rows (32 and 39 to 42) and rows 4, 10 and 22 of the link receiver ran again one at a time at commit 0b23698: 7 killed and row 10 waived as equivalent, none surviving. Every kill of these units that stopped first at an assertion of the design (rows 2, 7, 11, 12, 32, 42, 72, 78 to 80 and 82) was run again with the design assertions off, and the testbench caught each one. Hand row 83, for the aligner fix of ALIGN_LATENCY copies, is killed by `unit-link_rx` with the design assertions on and off. Rows 9 and 73 (register bridge) ran again at commit c5b91a1 and were killed with the design assertions on and off, and row 74 was killed with them off | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
 | CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 52e94ec on a clean clone with an empty HOME: on two cores (`taskset -c 0,1`, `JOBS=2`, with synthesis and gate-level checks on the other six cores) passed in 50.5 minutes with 84.8 minutes of processor time and a peak of 4.3 GB (model builds 22.9 minutes, 67 tests in 5.5 minutes, then coverage, proofs and mutants). `.ci/run` of commit bfd7305 on a clean clone with an empty HOME passed in 15.3 minutes on eight cores (`JOBS=8`, model builds 9.9 minutes, 66 tests in 2.6 minutes, peak 4.3 GB) | `.ci/run` |
@@ -176,7 +176,7 @@ feature.
 - When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error or a CRC error are compared as received. Playback across a core reset, a capture over rows written by APB, a CRC-error or marker-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. The testbench checks PRDATA in `top-prdata` and `top-playback_reset`, and the reference model checks it on every completed write and every refused read of every top-level test.
 - The specification gives no delay from an APB write to its register, so `top-orbit_length_phase` accepts any crossing start inside the transfer as the first with the new ORBIT_LENGTH and cannot tell a change that acts one crossing late. `unit-ctrl` checks the exact crossing with the change landing at every cycle of a crossing. The corner test reads its lane counters hundreds of crossings after the last lane episode for the same reason.
-- Builds with CORE_ETA of 8 or 12 are simulated by unit tests of the e/gamma finder, the jet finder with pile-up and the energy sums (`unit-*_e8p12`, `unit-*_e12p8`), and sorter batches of 3, 5, 6, 7, 12, 20, 24 and 28 by `unit-sorter_e12p20` and `unit-sorter_e8p24`. No top-level model is built at these sizes, so the link receiver, tower stream, formatter and readout are not simulated there, and the finders and sums were not run at CORE_PHI 20, 24 or 28.
+- Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24), each with the `small` test in `make test`. The `accuracy`, `readout`, `resets` and `derand_full` tests were run on them by hand at seed 1 (`make sweep-top-<build> SWEEP_TEST=<test>`) and are not in CI. Lane loss, slips and relock, the corner cases and the spy and playback tests were not run at these sizes, and the swept models have no halo tower collector. The `accuracy` test runs a fixed number of crossings, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 445 crossings, it compares 9,850 crossings with float64 instead of 10,000 and fails. Every frame agreed with the reference model, and the run passes at seed 2.
 - The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
