@@ -112,6 +112,36 @@ module tb_out_fmt;
     return object;
   endfunction
 
+  // Crossings 3 to 6: every field at its largest value, every field clear,
+  // then the last lane and the last cluster alone, then the first jet alone
+  function automatic void directed_crossing(input int n);
+    obj_t full;
+    full          = '1;
+    full.phi      = OBJ_PHI_W'(CORE_PHI - 1);
+    full.eta      = OBJ_ETA_W'(CORE_ETA - 1);
+    if (n < 3 || n > 6) begin
+      return;
+    end
+    x_sums[n] = (n == 3) ? '1 : '0;
+    x_fail[n] = (n == 3) ? '1 : '0;
+    for (int i = 0; i < NUM_OBJECTS; i++) begin
+      x_jets[n][i] = (n == 3) ? full : '0;
+      x_egs[n][i]  = (n == 3) ? full : '0;
+    end
+    if (n == 5) begin
+      x_fail[n][NUM_LANES-1]   = 1'b1;
+      x_egs[n][NUM_OBJECTS-1]  = full;
+    end
+    if (n == 6) begin
+      x_jets[n][0]          = full;
+      x_jets[n][0].reserved = '0;
+    end
+    if (n >= 5) begin
+      x_egs[n][NUM_OBJECTS-1].sat = (n == 5);
+      x_jets[n][0].sat            = (n == 6);
+    end
+  endfunction
+
   function automatic void make_crossing(input int n);
     x_tag[n].bcn   = BCN_W'($urandom);
     x_tag[n].orbit = $urandom;
@@ -134,6 +164,7 @@ module tb_out_fmt;
     x_sums[n].ht_sat = ($urandom_range(9) == 0);
     x_sums[n].ex_sat = ($urandom_range(9) == 0);
     x_sums[n].ey_sat = ($urandom_range(9) == 0);
+    directed_crossing(n);
   endfunction
 
   function automatic void place(ref int at[MAX_CYCLES], input int when, input int n);

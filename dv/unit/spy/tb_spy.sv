@@ -634,6 +634,50 @@ module tb_spy;
     manual_align = 0;
   endtask
 
+  // Commands and accepts outside an arming belong to no arming, and a re-arm
+  // during the post-trigger crossings starts a new one
+  task automatic test_arming_rules();
+    trig_cfg_t   cfg;
+    logic [31:0] status;
+    $display("-- triggers outside an arming, re-arming, commands without strobes");
+
+    // Neither stopped spy is armed here
+    write_ok(SPY_CONTROL_ADDR, 32'h5, 0, 4'b0000);
+    bus(1'b0, SPY_STATUS_ADDR, '0);
+    status = bus_rdata;
+    check(!status[0] && !status[8], $sformatf("SPY_CONTROL without strobes armed: %08h", status));
+
+    write_ok(IN_SPY_CONFIG_ADDR, 32'h0000_0001);
+    write_ok(OUT_SPY_CONFIG_ADDR, 32'h0000_0001);
+    write_ok(SPY_CONTROL_ADDR, 32'hA);
+    accept_next = 1;
+    while (accept_next) @(posedge clk);
+    repeat (CROSSING_CYCLES * 2) @(posedge clk);
+    bus(1'b0, SPY_STATUS_ADDR, '0);
+    check(bus_rdata == status, $sformatf(
+          "SPY_STATUS %08h after triggers of stopped spies, was %08h", bus_rdata, status));
+
+    cfg = '{on_accept: 1, on_fail: 0, on_bcn: 1, post: 2, bcn: in_bcn(int'(cycle / 9) + 30)};
+    capture(0, cfg, 0, 0, 0);
+    check_in_rows(9);
+    cfg = '{on_accept: 1, on_fail: 0, on_bcn: 1, post: 3, bcn: out_bcn(int'(cycle / 9) + 40)};
+    capture(1, cfg, 0, 0, 0);
+    check_out_rows();
+
+    // Armed and triggered in one write, then armed again four crossings later
+    cfg = '{on_accept: 0, on_fail: 0, on_bcn: 0, post: 15, bcn: 0};
+    write_ok(IN_SPY_CONFIG_ADDR, cfg_word(cfg));
+    write_ok(SPY_CONTROL_ADDR, 32'h3);
+    repeat (CROSSING_CYCLES * 4) @(posedge clk);
+    bus(1'b0, SPY_STATUS_ADDR, '0);
+    check(bus_rdata[0] && bus_rdata[1], $sformatf(
+          "SPY_STATUS %08h while recording after a trigger", bus_rdata));
+    for (int r = 0; r < IN_ROWS; r++) known_in[r] = 0;
+    cfg = '{on_accept: 0, on_fail: 0, on_bcn: 1, post: 1, bcn: in_bcn(int'(cycle / 9) + 25)};
+    capture(0, cfg, 0, 0, 0);
+    check_in_rows(9);
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -682,6 +726,7 @@ module tb_spy;
     cfg = '{on_accept: 0, on_fail: 0, on_bcn: 0, post: 15, bcn: 0};
     capture(0, cfg, 1, 0, 0);
 
+    test_arming_rules();
     test_window_writes();
     test_playback();
     test_conflicts();
