@@ -183,6 +183,8 @@ module tb_readout;
   int                       close_drops = 0;
   int                       close_takes = 0;
   int                       cut_records = 0;
+  int                       saturated_takes = 0;
+  int                       status_reads = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -311,6 +313,9 @@ module tb_readout;
           e.pre       = cfg_pre;
           e.post      = cfg_post;
           e.lost      = lost_since;
+          if (lost_since == LOST_MAX) begin
+            saturated_takes++;
+          end
           e.cut       = '0;
           if ((e.t - e.pre) / ROWS != (e.t + e.post) / ROWS) begin
             wrap_windows++;
@@ -667,6 +672,48 @@ module tb_readout;
     drain();
   endtask
 
+  // RO_STATUS at every derandomizer occupancy, one accept at a time with the
+  // sink stalled, then an accept that finds no free slot
+  task automatic status_by_occupancy();
+    int free_slots;
+    drain();
+    sink_mode = SINK_NEVER;
+    for (int k = 0; k <= SLOTS; k++) begin
+      free_slots = SLOTS - outstanding;
+      reg_read(20'h00100, {26'h0, free_slots < BUSY_FREE, 5'(free_slots)});
+      status_reads++;
+      acc_mode = ACC_EVERY;
+      run_crossings(1);
+      acc_mode = ACC_NONE;
+      run_crossings(1);
+    end
+    if (outstanding != SLOTS) begin
+      fail($sformatf("%0d slots taken after %0d single accepts", outstanding, SLOTS + 1));
+    end
+    reg_read(20'h00100, 32'h0000_0020);
+    reg_read(20'h00104, ro_lost);
+    drain();
+    reg_read(20'h00100, 32'h0000_0010);
+  endtask
+
+  // More than 4095 accepts dropped in a row, so the header of the next event
+  // taken carries the saturated count
+  task automatic lost_saturation();
+    configure(100, 0, 0);
+    sink_mode = SINK_NEVER;
+    acc_mode  = ACC_EVERY;
+    run_crossings(SLOTS + LOST_MAX + 20);
+    acc_mode = ACC_NONE;
+    run_crossings(1);
+    reg_read(20'h00104, ro_lost);
+    reg_read(20'h00100, 32'h0000_0020);
+    sink_mode = SINK_ALWAYS;
+    acc_mode  = ACC_EVERY;
+    run_crossings(40);
+    drain();
+    reg_read(20'h00104, ro_lost);
+  endtask
+
   // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
@@ -804,6 +851,8 @@ module tb_readout;
     drain();
     reg_read(20'h00104, ro_lost);
 
+    status_by_occupancy();
+    lost_saturation();
     commit_collision();
 
     // Counters, then clear
@@ -847,8 +896,11 @@ module tb_readout;
     $display("phase moves %0d, close accepts dropped %0d, taken after a close drop %0d", moves,
              close_drops, close_takes);
     $display("records of cut crossings read %0d", cut_records);
+    $display("events taken with the dropped count saturated %0d, RO_STATUS reads %0d",
+             saturated_takes, status_reads);
     if (same_cycle_frees == 0 || late_frees == 0 || wrap_windows == 0 || copy_collisions == 0 ||
-        clears_with_count == 0 || close_takes == 0 || cut_records == 0) begin
+        clears_with_count == 0 || close_takes == 0 || cut_records == 0 || saturated_takes == 0 ||
+        status_reads != SLOTS + 1) begin
       fail("a directed case was never reached");
     end
     if (errors == 0) begin
