@@ -347,7 +347,7 @@ module tb_spy;
 
   // One arming of a spy, with its trigger
   task automatic capture(input bit output_spy, input trig_cfg_t cfg, input bit command,
-                         input bit accept, input int delay);
+                         input bit accept, input int delay, input int arm_word = -1);
     longint        arm_cycle;
     longint        command_cycle;
     int            first;
@@ -360,6 +360,12 @@ module tb_spy;
     armed_bit = output_spy ? 8 : 0;
     write_ok(output_spy ? OUT_SPY_CONFIG_ADDR : IN_SPY_CONFIG_ADDR, cfg_word(cfg));
     accept_cycles.delete();
+    // The arm request then lands on word arm_word of the recorded stream
+    if (arm_word >= 0) begin
+      do @(negedge clk);
+      while (int'((cycle - (output_spy ? OUT_PHASE : ALIGN_PHASE)) % CROSSING_CYCLES) !=
+             (arm_word + CROSSING_CYCLES - 1) % CROSSING_CYCLES);
+    end
     write_ok(SPY_CONTROL_ADDR, output_spy ? 32'h4 : 32'h1);
     arm_cycle = bus_cycle;
     bus(1'b0, SPY_STATUS_ADDR, '0);
@@ -674,7 +680,7 @@ module tb_spy;
           "SPY_STATUS %08h while recording after a trigger", bus_rdata));
     for (int r = 0; r < IN_ROWS; r++) known_in[r] = 0;
     cfg = '{on_accept: 0, on_fail: 0, on_bcn: 1, post: 1, bcn: in_bcn(int'(cycle / 9) + 25)};
-    capture(0, cfg, 0, 0, 0);
+    capture(0, cfg, 0, 0, 0, 4);
     check_in_rows(9);
   endtask
 
