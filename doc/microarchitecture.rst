@@ -251,8 +251,9 @@ stages and the jet batches in ESUMS_HT_STAGES stages, both in
 The trees of stages 2 and 3 reduce their operands to a sum and a carry word.
 The row accumulators hold both words and add the two words of each group with
 a 4:2 compressor, so no carry-propagate add is in the accumulation loop. The
-result queue holds four crossings, because the HT of a crossing may be summed
-after the rows of the next one. ESUMS_DONE_DELAY is JET_LAST_BATCH_DELAY +
+result queue has four entries. The rows of a crossing reach it in the cycle in
+which the HT of the crossing before takes its entry, so at most one entry is
+in use. ESUMS_DONE_DELAY is JET_LAST_BATCH_DELAY +
 ESUMS_HT_STAGES. Assertions in ``dbk_esums`` check that ``sums_valid_o``
 follows the last jet batch by ESUMS_HT_STAGES cycles and that the queue write
 follows the last core group by ESUMS_ROW_STAGES - 1 cycles. The build stops at

@@ -157,10 +157,17 @@ The routed `dbk_ctrl` netlist passed the control unit test (`make gate-ctrl`,
 
 ## Release
 
-Release 1.0 is not named yet. Every block of `make pnr` has a clean layout
-(the table above), and synthesis and the gate-level checks are being run again
-on the final RTL. The known issues list no data corruption, hang or missing
-feature.
+Release 1.0 is the RTL and layout configuration of commit 945e236. The last
+layout ran from that commit, and synthesis and the gate-level checks from
+commit 52e94ec, whose RTL is the same. The later commits change tests, the file
+list of `make gate-ctrl` and documents only. Every block of `make pnr` is laid out at the small build with
+every net routed, no DRC violation and positive setup and hold slack at WC and
+BC (the table above). Each layout ran as `make pnr-<block>` with `make
+pnr-summary` of that block, from a commit whose layout inputs for the block are
+those of the release (first known issue). The synthesized small-build netlist
+passes `make gate-reset` and `make gate-top`, and the default build is
+synthesized and timed by `make synth`. The known issues list no data
+corruption, hang or missing feature.
 
 ## Known issues
 
@@ -169,15 +176,17 @@ feature.
 - The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate model has a proof of its own (`dv/unit/tower_cal_regs/formal/clock_gate.sby`), which is run by hand with sby and is not part of `make formal`.
-- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 2, 7, 9, 11, 12, 32, 42, 45, 47, 55, 59, 61, 62, 72 to 74, 78 to 80 and 82 are first stopped by an assertion of the design. Each was run once with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open, and no lane error, playback or disabled lane occurs while ALIGN_LATENCY moves. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
+- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 2, 7, 9, 11, 12, 32, 42, 45, 47, 55, 59, 61, 62, 72 to 74, 78 to 80 and 82 are first stopped by an assertion of the design. Each was run once with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
-- `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). Its lane 1 locks under the old value before the copy, so `top-relock_lower_counts` judges each lane on its own. It lowers LOCK_GOOD while four lanes hold counts of 10, 8, 5 and 2, and a lane that took the new value one copy late would fail alone. At seeds 1 to 12 the lanes lock on good frames 11, 9, 6 and 5, which shows the rule above, at and below the new value. Because the specification lets each lane switch on any frame of its window, a lane that took the new value early but locked later inside the window cannot be told from one that switched later. `top-phase_move_run` spaces its eight moves 66 crossings apart, and the reference model requires at least 50 compared frames, an orbit boundary and a frame with HT above 0 after each cut, and the same after each change in `top-align_latency_change`, which lowers and raises ALIGN_LATENCY in IDLE while crossings flow. The reference model allows any lane status for crossings in flight at an ALIGN_LATENCY copy, so `top-align_latency_counters` checks the lane counters exactly in the testbench. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
+- The request and response fields that cross between `pclk_i` and `clk_i` are held stable until their toggle is synchronized. The constraints declare the two clocks asynchronous and put no bound on those paths (such as `set_max_delay -datapath_only`), so layout does not limit their delay, and it was not measured in the laid-out `dbk_ctrl`.
+- Some design assertions restate the logic beside them or a static bound and cannot fire without an edit to that logic (in `dbk_tower_cal_layer`, `dbk_tower_cal_select`, `dbk_jet_cand`, `dbk_jet_seed_frame`, `dbk_pileup` and three in `dbk_readout`), and `seeds_apart_a` checks the jet seed spacing inside one group of four rows only. The unit and top-level tests check those paths against their references.
+- `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). Its lane 1 locks under the old value before the copy, so `top-relock_lower_counts` judges each lane on its own. It lowers LOCK_GOOD while four lanes hold counts of 10, 8, 5 and 2, and a lane that took the new value one copy late would fail alone. At seeds 1 to 12 the lanes lock on good frames 11, 9, 6 and 5, which shows the rule above, at and below the new value. Because the specification lets each lane switch on any frame of its window, a lane that took the new value early but locked later inside the window cannot be told from one that switched later. `top-phase_move_run` spaces its eight moves 66 crossings apart, and the reference model requires at least 50 compared frames, an orbit boundary and a frame with HT above 0 after each cut, and the same after each change in `top-align_latency_change`, which lowers and raises ALIGN_LATENCY in IDLE while crossings flow. `top-align_latency_counters` checks the lane counters exactly in the testbench. At an ALIGN_LATENCY or LANE_ENABLE copy the reference model compares every crossing in flight (phase 0 from 100 cycles before to 9 after the copy) read at the old or the new value, requires a raise to read old then new values with no gap and a lower to leave at most one crossing without a frame, and tries that crossing as read at the old value or not read. It makes this choice crossing by crossing, so a mix of old and new lane enables, or of lane states, that no single history has is accepted, and the lane counters are lenient on those few crossings. `top-align_faults` and `top-align_playback` put CRC errors, a lost and relocked lane, a disabled lane and playback on the crossings around each copy (seeds 1 to 4), with copies at one orbit position only. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
 - The reference model keeps each spy memory across captures and window writes and compares every read-back word whose value the specification gives. Input spy words of a lane that is disabled, unlocked or without a complete frame of the expected crossing are undefined and not compared. The specification does not say what a core reset leaves in the spy memory, so rows not written since the last core reset are not compared either. `make top-<test>` prints the count of words not compared with each reason. At seeds 1 and 2 the only such word in the six spy and playback tests of the small build is one output spy word in `top-playback`. After a spy is armed again before its stop is seen, the model compares none of that spy's words until the next capture.
 - When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error or a CRC error are compared as received. Playback across a core reset, a capture over rows written by APB, a CRC-error or marker-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. The testbench checks PRDATA in `top-prdata` and `top-playback_reset`, and the reference model checks it on every completed write and every refused read of every top-level test.
 - The specification gives no delay from an APB write to its register, so `top-orbit_length_phase` accepts any crossing start inside the transfer as the first with the new ORBIT_LENGTH and cannot tell a change that acts one crossing late. `unit-ctrl` checks the exact crossing with the change landing at every cycle of a crossing. The corner test reads its lane counters hundreds of crossings after the last lane episode for the same reason.
 - Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24), each with the `small` test in `make test`. The `accuracy`, `readout`, `resets` and `derand_full` tests were run on them by hand at seed 1 (`make sweep-top-<build> SWEEP_TEST=<test>`) and are not in CI. Lane loss, slips and relock, the corner cases and the spy and playback tests were not run at these sizes, and the swept models have no halo tower collector. The `accuracy` test runs a fixed number of crossings, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 445 crossings, it compares 9,850 crossings with float64 instead of 10,000 and fails. Every frame agreed with the reference model, and the run passes at seed 2.
-- The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
+- The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation, and no assertion would notice a lost one. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
 ## Documents
