@@ -47,7 +47,7 @@ layout use OpenSTA and the OpenROAD flow with the ASAP7 platform.
 | `make lint` | Verilator `-Wall` and slang on the shipped and swept builds |
 | `make elab` | Yosys reads the default, small and swept builds and checks for latches, loops and undriven or multiply driven nets, and slang checks the parameters that the layout configuration types for the formatter and the jet sorter against the elaborated `dbk_top` |
 | `make coverage` | Merges the coverage data of `make test` (running what is missing), fails below 90% of RTL lines or branches or on a cover point of the test plan that was never hit |
-| `make formal` | SymbiYosys proofs of the readout order, the register bridge, the crossing flywheel, the lane frame slots and the sorter (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the readout order, the register bridge, the crossing flywheel, the lane frame slots, the sorter and the clock-gate wrapper (`doc/formal.rst`) |
 | `make mutants` | Plants each drawn mutant of `dv/mutants/mutants.tsv` in a copy and runs its test or equivalence proof |
 | `make mutants-all` | The same for every row of the table, drawn or placed by hand (outside CI, before a release and after a change to a unit or to the test of one of its rows) |
 | `make sweep` | Lint, elab and a top-level test of each swept build one after another (`dv/sweep/README.rst`) |
@@ -159,10 +159,10 @@ The routed `dbk_ctrl` netlist passed the control unit test (`make gate-ctrl`,
 
 Release 1.0 is the RTL and layout configuration of commit 945e236. The last
 layout ran from that commit, and synthesis and the gate-level checks from
-commit 52e94ec, whose RTL is the same. The later commits change tests, the file
-list of `make gate-ctrl` and documents only. Every block of `make pnr` is laid out at the small build with
-every net routed, no DRC violation and positive setup and hold slack at WC and
-BC (the table above). Each layout ran as `make pnr-<block>` with `make
+commit 52e94ec, whose RTL is the same. The later commits change tests, the
+file list of `make gate-ctrl` and documents only. Every block of `make pnr` is
+laid out at the small build with every net routed, no DRC violation and
+positive setup and hold slack at WC and BC (the table above). Each layout ran as `make pnr-<block>` with `make
 pnr-summary` of that block, from a commit whose layout inputs for the block are
 those of the release (first known issue). The synthesized small-build netlist
 passes `make gate-reset` and `make gate-top`, and the default build is
@@ -172,10 +172,10 @@ corruption, hang or missing feature.
 ## Known issues
 
 - The 35 layouts of `make pnr` were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the release commit (layout document, section 4.3). `make pnr` as one command in one build folder was not run, because the layouts add up to 19.9 hours of run time at two to four threads (the table of the layout document), and the build folders of earlier runs did not survive. The layouts need up to 14.8 GB (`dbk_readout`, which runs alone).
-- `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out lane receiver meets it with +16.6 ps.
+- `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the worst hold slack of the laid-out lane receiver is +16.3 ps at BC.
 - The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
-- The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate model has a proof of its own (`dv/unit/tower_cal_regs/formal/clock_gate.sby`), which is run by hand with sby and is not part of `make formal`.
+- The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 2, 7, 9, 11, 12, 32, 42, 45, 47, 55, 59, 61, 62, 72 to 74, 78 to 80 and 82 are first stopped by an assertion of the design. Each was run once with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
 - The request and response fields that cross between `pclk_i` and `clk_i` are held stable until their toggle is synchronized. The constraints declare the two clocks asynchronous and put no bound on those paths (such as `set_max_delay -datapath_only`), so layout does not limit their delay, and it was not measured in the laid-out `dbk_ctrl`.
