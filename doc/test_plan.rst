@@ -780,25 +780,20 @@ builds (``unit-egamma``, ``unit-egamma_small``, ``unit-jet`` and
 ==========
 
 The figures below were measured in one run of ``.ci/run`` on a clean clone of
-commit 656b869 with ``SEED=1``, with the make target named in the first column.
+commit 8b28a48 with ``SEED=1``, with the make target named in the first column.
 
 .. table:: Measured results
 
    ===================  ==================================================================
    Target               Result
    ===================  ==================================================================
-   make test            49 passed, 0 failed, no known failure
-   make coverage        97.0 % of RTL lines (2,385 of 2,460), 97.5 % of branches (756 of
-                        775), 61 of 61 cover points hit
+   make test            73 passed, 0 failed, no known failure
+   make coverage        97.0 % of RTL lines (2,405 of 2,480), 97.6 % of branches (764 of
+                        783), 61 of 61 cover points hit
    ===================  ==================================================================
 
-``make test`` now runs 61 targets (``make list-tests``). The four top-level
-tests added after that commit (``top-relock_lower``, ``top-phase_move_run``,
-``top-run_edge_accept`` and ``top-orbit_length_phase``) and the eight unit
-tests at other build sizes (section 8) were not part of that run, and the
-figures above do not include them. The results of the three
-timing tests are given in section 6, and those of ``top-relock_lower`` in the
-Dubreka-CJT Top-Level Testbench, section 6.
+The results of the three timing tests are given in section 6, and those of
+``top-relock_lower`` in the Dubreka-CJT Top-Level Testbench, section 6.
 
 10. Open Items
 ==============

@@ -81,9 +81,9 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
-| Coverage, at least 90% of RTL lines and branches | 97.0% of lines and 97.6% of branches; all 61 cover points of the test plan hit (`.ci/run` of commit bfd7305) | `make coverage` |
+| Coverage, at least 90% of RTL lines and branches | 97.0% of lines and 97.6% of branches; all 61 cover points of the test plan hit (`.ci/run` of commit 8b28a48) | `make coverage` |
 | Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, 1 waived as equivalent (row 10). Row 31 has since moved from its waiver to an equivalence proof of both sorters at the small build (5 s, against 116 s for its sorter model build). The whole table, then 74 rows with at least three in every unit, last ran at commit 9a029e9: 64 killed by tests or a property check, 8 proved equivalent, 2 waived, none surviving (50.6 minutes with 2 jobs beside a layout). After the readout, lane receiver and timing changes, their 24 rows (with five new hand rows for the changed logic) ran again one at a time: 20 killed and 4 proved equivalent, none surviving. The tower calibration rows (32 and 39 to 42) and rows 4, 10 and 22 of the link receiver ran again one at a time at commit 0b23698: 7 killed and row 10 waived as equivalent, none surviving. Every kill of these units that stopped first at an assertion of the design (rows 2, 7, 11, 12, 32, 42, 72, 78 to 80 and 82) was run again with the design assertions off, and the testbench caught each one. Hand row 83, for the aligner fix of ALIGN_LATENCY copies, is killed by `unit-link_rx` with the design assertions on and off. Rows 9 and 73 (register bridge) ran again at commit c5b91a1 and were killed with the design assertions on and off, and row 74 was killed with them off | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 52e94ec on a clean clone with an empty HOME: on two cores (`taskset -c 0,1`, `JOBS=2`, with synthesis and gate-level checks on the other six cores) passed in 50.5 minutes with 84.8 minutes of processor time and a peak of 4.3 GB (model builds 22.9 minutes, 67 tests in 5.5 minutes, then coverage, proofs and mutants). `.ci/run` of commit bfd7305 on a clean clone with an empty HOME passed in 15.3 minutes on eight cores (`JOBS=8`, model builds 9.9 minutes, 66 tests in 2.6 minutes, peak 4.3 GB) | `.ci/run` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 52e94ec on a clean clone with an empty HOME: on two cores (`taskset -c 0,1`, `JOBS=2`, with synthesis and gate-level checks on the other six cores) passed in 50.5 minutes with 84.8 minutes of processor time and a peak of 4.3 GB (model builds 22.9 minutes, 67 tests in 5.5 minutes, then coverage, proofs and mutants). `.ci/run` of commit 8b28a48, which adds the four sweep builds at core heights 8 and 12, two top-level tests and the clock-gate checks, passed on a clean clone with an empty HOME in 19.9 minutes on eight cores (`JOBS=8`, model builds 12.5 minutes, 73 tests in 2.7 minutes, the bridge proof 19.1 minutes beside them, peak 3.9 GB). It was not timed on two cores, where the four sweep models add about five minutes of one-core build | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 `syn/README.rst`. Both builds were synthesized at commit 52e94ec, whose RTL is
