@@ -134,12 +134,15 @@ class Checker:
                           "frame before the first crossing strobe")
             return
         lanes = range(build.num_lanes)
+        mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
         copy_latency = None
         windows = []
         if epoch.align_copies:
-            mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
             copy_latency = self.place(crossings, mine, seen, report=False) if mine else None
             windows = self.place_align_copies(epoch, seen, copy_latency)
+
+        # Placement with the T0 that the copies settled, for playback and copy choices
+        placed = self.place(crossings, mine, seen, report=False) if mine else None
         reads = []
         for lane in lanes:
             reads.append([(c.cycle + c.align_latency, c.data_bcn & 0xFF,
@@ -156,7 +159,7 @@ class Checker:
         results = []
         for number, variant in enumerate(variants):
             notes = len(self.playback_notes)
-            results.append(self.align_lanes(epoch, streams, variant, settings, seen,
+            results.append(self.align_lanes(epoch, streams, variant, settings, seen, placed,
                                             first=number == 0))
             if number:
                 del self.playback_notes[notes:]
@@ -166,9 +169,7 @@ class Checker:
             aligned, choices = self.merge_read_variants(crossings, [r[0] for r in results],
                                                         seen, copy_latency)
         if any(result.choices for result in aligned):
-            mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
-            latency = self.place(crossings, mine, seen, report=False) if mine else None
-            self.resolve_copies(crossings, aligned, seen, latency)
+            self.resolve_copies(crossings, aligned, seen, placed)
         for crossing in crossings:
             outcomes = [aligned[lane][crossing.index] for lane in lanes]
             if crossing.excluded is None and not all(o[2] for o in outcomes):
@@ -176,7 +177,6 @@ class Checker:
             self.counters.lane_statuses(epoch.number, crossing, outcomes,
                                         choices.get(crossing.index))
 
-        mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
         if mine:
             latency = self.place(crossings, mine, seen)
         elif self.latency_hint is not None:
@@ -295,7 +295,7 @@ class Checker:
     # ------------------------------------------------------------------------
     # Copies of ALIGN_LATENCY and LANE_ENABLE
     # ------------------------------------------------------------------------
-    def align_lanes(self, epoch, streams, reads, settings, seen, first):
+    def align_lanes(self, epoch, streams, reads, settings, seen, latency, first):
         """Lane outcomes of one list of reads, with playback where it is enabled."""
         crossings = epoch.crossings
         lanes = range(self.build.num_lanes)
@@ -318,8 +318,6 @@ class Checker:
                 for arming in before:
                     self.check_in_spy(arming, crossings, aligned)
             in_armings = [a for a in in_armings if a not in before]
-            mine = sorted(f for f in seen if epoch.release <= f < epoch.stop)
-            latency = self.place(crossings, mine, seen, report=False) if mine else None
             aligned = self.playback_alignment(epoch, streams, reads, settings, sessions, seen,
                                               latency, prefixes)
             if first:
