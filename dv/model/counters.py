@@ -77,14 +77,12 @@ class CounterCheck:
         for lane, (status, _, decided) in enumerate(outcomes):
             base = LANE_BASE + LANE_STRIDE * lane
             options = choices.get(lane) if choices else None
-            if sure and decided and options is not None:
-                for option in options:
+            if sure and decided:
+                statuses = {status} if options is None else options
+                for option in statuses:
                     if option in LANE_COUNTER_OFFSET:
                         self.series_for(epoch, base + LANE_COUNTER_OFFSET[option]).add(
-                            read_cycle, len(options) == 1)
-            elif sure and decided:
-                if status in LANE_COUNTER_OFFSET:
-                    self.series_for(epoch, base + LANE_COUNTER_OFFSET[status]).add(read_cycle, True)
+                            read_cycle, len(statuses) == 1)
             else:
                 for offset in LANE_COUNTER_OFFSET.values():
                     self.series_for(epoch, base + offset).add(read_cycle, False)
