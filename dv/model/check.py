@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from config import CROSSING_CYCLES, LATENCY_LIMIT, Build
 from counters import CounterCheck
-from frames import frame_failed_mask, output_field, output_frame, record_words
+from frames import frame_failed_mask, frame_label, output_field, output_frame, record_words
 from independent import ACCURACY_RUN_CROSSINGS, SCIPY_ERROR, IndependentCheck
 from links import (STATUS_CRC, STATUS_GOOD, STATUS_MARKER, STATUS_NAMES, LaneResults,
                    align_epoch, align_variants, lane_prefix, split_lanes)
@@ -110,9 +110,7 @@ class Checker:
             for frame_cycle in mine:
                 crossing = by_t0.get(frame_cycle - latency)
                 if crossing is not None:
-                    header = seen[frame_cycle][0]
-                    if (header >> 38 & 0xFFF == crossing.data_bcn
-                            and header >> 6 & 0xFFFFFFFF == crossing.data_orbit):
+                    if frame_label(seen[frame_cycle]) == (crossing.data_bcn, crossing.data_orbit):
                         count += 1
             if count > best_count:
                 best = latency
@@ -356,8 +354,8 @@ class Checker:
                 mark = "-"
                 for symbol, value in (("o", old), ("n", new)):
                     frame = seen.get(crossing.cycle + value + 8 + latency)
-                    if frame is not None and (frame[0] >> 38 & 0xFFF, frame[0] >> 6 & 0xFFFFFFFF) \
-                            == (crossing.data_bcn, crossing.data_orbit):
+                    if frame is not None and frame_label(frame) == (crossing.data_bcn,
+                                                                    crossing.data_orbit):
                         mark = symbol
                 marks += mark
             rule = COPY_READS_RAISE if new > old else COPY_READS_LOWER
@@ -503,8 +501,7 @@ class Checker:
                         continue
                     shown.append((crossing.data_bcn, crossing.data_orbit))
                     frame = seen.get(crossing.t0 + latency)
-                    if frame is not None and (frame[0] >> 38 & 0xFFF,
-                                              frame[0] >> 6 & 0xFFFFFFFF) == shown[-1]:
+                    if frame is not None and frame_label(frame) == shown[-1]:
                         score += 1
                 scores.append(score)
                 labels.append(shown)

@@ -134,6 +134,11 @@ def output_frame(result, data_bcn, data_orbit, failed_mask):
     return words
 
 
+def frame_label(words):
+    """Data BCN and orbit in the header of an output frame."""
+    return words[0] >> 38 & 0xFFF, words[0] >> 6 & 0xFFFFFFFF
+
+
 def frame_failed_mask(words):
     """Failed-lane mask carried by the 36 words of an output frame."""
     fail_lane, fail_word = divmod(OUT_FAIL_SLOT, OUT_SLOTS_PER_LANE)
