@@ -69,7 +69,7 @@ and the make target that covers it. Every finding has a covering test or run.
    * - R8
      - Medium
      - The cell estimate ignored the flip-flop and mux cost of every written bit in ASAP7.
-     - Lane frame buffers moved to register-file macros. The estimate is to be replaced by synthesis figures.
+     - Lane frame buffers moved to register-file macros. The estimate is replaced by the figures of synthesis.
      - make synth, which shows the estimate exceeded (2,405,889 cells at the default build)
    * - R9
      - Low
@@ -154,7 +154,7 @@ and the make target that covers it. Every finding has a covering test or run.
    * - D6
      - Medium
      - A copy that raises ALIGN_LATENCY moves the decision tap of the aligner past crossings already decided at the old tap, so each of them is read a second time. Every locked lane counts a crossing-number error, and a later crossing can show lanes failed (copy from 29 to 34).
-     - Each crossing carries a done flag down the decision line, and a crossing is decided only once. The specification now says which crossing a lowered ALIGN_LATENCY leaves without a frame (Interface, section 5.3).
+     - Each crossing carries a done flag down the decision line, and a crossing is decided only once. The specification now says that a copy that lowers ALIGN_LATENCY can leave one crossing in flight at the copy without a frame (Dubreka-CJT Interface, section 5.3).
      - top-align_latency_counters, top-align_latency_change
    * - V3
      - Medium

@@ -40,14 +40,14 @@ freely by the solver in every read. A proof with such a model holds for any
 contents of the latency buffer, the derandomizer and the lane frame buffers.
 
 Clock gates need care in a proof. The model of ``dbk_clock_gate`` read with
-``SYNTHESIS`` is the function of the ASAP7 cell: a latch open while the clock
-is low and an AND with the clock. In a proof without ``multiclock on`` every
-flip-flop loads on every step whatever its clock, so registers on a gated
+``SYNTHESIS`` has the function of the ASAP7 cell, a latch open while the clock
+is low followed by an AND with the clock. In a proof without ``multiclock on``
+every flip-flop loads on every step whatever its clock, so registers on a gated
 clock would load when the gate is shut. A proof that contains a gate must
 therefore run with ``multiclock on``. The only proof that contains a gate is
-``clock_gate``, which proves the model itself. The other proofs do not
-contain the calibration table (``dbk_tower_cal_regs``), the only user, and the
-mutant proofs cut it.
+``clock_gate``, which proves the model itself. The other proofs do not contain
+the calibration table (``dbk_tower_cal_regs``), the only user, and the mutant
+proofs cut it.
 
 2. Proofs
 =========
@@ -215,14 +215,13 @@ keeps the looser limit of ``bridge_response_bounded_a``.
 Accepts arrive in any cycle, so the proof holds for accepts at any spacing that
 phase moves can cause. Record writes come at any phase but at least nine cycles
 apart, as in ``dbk_top``, where a crossing cut short by a phase move writes no
-record. Register
-requests go to the readout ranges one at a time. The sink ready, the accept
-sequence and event numbers, the window registers and the record data are free.
-The reference counts the held slots from the specification (a slot is taken by
-an accept while one is free or freed in the same cycle, and released by the
-last word) and follows one solver-chosen accept by its ordinal among the taken
-accepts. The derandomizer keeps its real size of 16 slots, because the module
-has no size parameter.
+record. Register requests go to the readout ranges one at a time. The sink
+ready, the accept sequence and event numbers, the window registers and the
+record data are free. The reference counts the held slots from the
+specification (a slot is taken by an accept while one is free or freed in the
+same cycle, and released by the last word) and follows one solver-chosen accept
+by its ordinal among the taken accepts. The derandomizer keeps its real size of
+16 slots, because the module has no size parameter.
 
 3.2 Timing
 ----------
@@ -296,13 +295,13 @@ the APB reset.
    PREADY register                                         1 pclk
    ======================================================  ==========
 
-The access phase begins at the second of these 24 edges, so PREADY comes in
-its 23rd cycle, after 22 wait states. For an access that starts with the bridge
+The access phase begins at the second of these 24 edges, so PREADY comes in its
+23rd cycle, after 22 wait states. For an access that starts with the bridge
 idle, the first two rows drop out and the access phase begins at the edge
-before the toggle flips, which gives 16 wait states. ``bridge_ready_cov`` reaches an
-access with exactly 22 wait states at step 48, and ``bridge_ready`` with a
-limit of 21 fails at step 46. Each cycle that a unit answers later than the
-third adds at most one wait state.
+before the toggle flips, which gives 16 wait states. ``bridge_ready_cov``
+reaches an access with exactly 22 wait states at step 48, and ``bridge_ready``
+with a limit of 21 fails at step 46. Each cycle that a unit answers later than
+the third adds at most one wait state.
 
 3.6 Sorter
 ----------
@@ -378,7 +377,8 @@ stopped at its counterexample (24 s).
    ===============================  ==========  ===============
 
 The present proof set was run later, with ``bridge`` at its present depth, on a
-machine loaded more heavily than in the earlier runs. ``bridge`` took 391 s of that run, against 186 s when run alone.
+machine loaded more heavily than in the earlier runs. ``bridge`` took 391 s of
+that run, against 186 s when run alone.
 
 An earlier run of the former proof set with two proofs in parallel took 86 s
 of wall time and 119 s of processor time. The sorter proof is the longest.
@@ -437,8 +437,8 @@ reset.
 
 Stated without the exclusion of core resets, the access time limit failed. An
 access during which the core reset pin pulsed several times had no PREADY
-after 16 wait states at step 41, because every release of the core reset starts the
-wait of four cycles again, while the count that ends an access with PSLVERR
+after 16 wait states at step 41, because every release of the core reset starts
+the wait of four cycles again, while the count that ends an access with PSLVERR
 advances only while the core is down. ``bridge_ready`` therefore leaves out
 accesses that see a core reset, and ``bridge_error`` covers those with the
 core in reset throughout.

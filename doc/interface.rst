@@ -19,11 +19,11 @@ at a fixed latency. A latency buffer and a derandomizer read out accepted
 crossings on an AXI4-Stream port. Configuration uses an APB4 port in its own
 clock domain.
 
-Sizes below are given for the default build. The build defines
-``DBK_CORE_ETA`` (4 to 16, multiple of 4), ``DBK_CORE_PHI`` (4 to 32, multiple
-of 4), ``DBK_JET_WINDOW`` (7 or 9) and ``DBK_NUM_OBJECTS`` (8 to 16) change
-them. Every figure that depends on them is written with the names of the table
-below, which are the ones used in ``dbk_pkg``.
+Sizes below are given for the default build. Other builds set them with the
+defines ``DBK_CORE_ETA`` (4 to 16, multiple of 4), ``DBK_CORE_PHI`` (4 to 32,
+multiple of 4), ``DBK_JET_WINDOW`` (7 or 9) and ``DBK_NUM_OBJECTS`` (8 to 16).
+Every figure that depends on them is written with the names of the table below,
+which are the ones used in ``dbk_pkg``.
 
 .. table:: Derived sizes
 
@@ -129,8 +129,8 @@ is shorter than nine cycles. It is counted in the BCN, the orbit and the
 sequence number like any other crossing, and its accept input is sampled, but
 it gives no output frame and writes no latency-buffer row. The records of its
 sequence number are undefined until that row is written again, and so are the
-data BCN, data orbit and sequence number in the header of an event whose
-crossing t it is.
+data BCN, data orbit and sequence number in the header of an event that has it
+as crossing t (section 9.1).
 
 ``orbit_i``, ``l1a_i`` and ``ecr_i`` are sampled only in the cycle of phase 0
 and belong to that crossing. They are ignored in any other cycle.
@@ -139,22 +139,25 @@ and belong to that crossing. They are ignored in any other cycle.
 ---------------------
 
 The local crossing number (BCN) counts crossings from 0 and wraps from
-ORBIT_LENGTH - 1 to 0 (after a crossing whose BCN is ORBIT_LENGTH - 1 or more,
-which can follow a write of ORBIT_LENGTH). The wrap is an orbit boundary, and
-the orbit counter increments on it. The orbit counter is 0 after a core reset. The first orbit marker after a core reset sets the BCN of its
-crossing to 0 at once and counts as an orbit boundary. After that, a marker in
-a crossing whose BCN is 0 is expected. A marker in any other crossing is
-counted in ORBIT_ERRORS and changes nothing else, unless markers arrive at the
-same new position, each ORBIT_LENGTH crossings after the previous one, on
+ORBIT_LENGTH - 1 to 0. Section 11.8 gives the wrap after a write of
+ORBIT_LENGTH. The wrap is an orbit boundary, and the orbit counter increments
+on it. The orbit counter is 0 after a core reset.
+
+The first orbit marker after a core reset sets the BCN of its crossing to 0 at
+once and counts as an orbit boundary. After that, a marker in a crossing whose
+BCN is 0 is expected. A marker in any other crossing is counted in
+ORBIT_ERRORS and changes nothing else, unless markers arrive at the same new
+position, each ORBIT_LENGTH crossings after the previous one, on
 STROBE_CONFIRM consecutive orbits. The last of them then sets the BCN of its
 crossing to 0 and counts as an orbit boundary. The markers that confirm a move
-are also counted in ORBIT_ERRORS. An unconfirmed marker never
-changes the BCN, the orbit counter or the run state.
+are also counted in ORBIT_ERRORS. An unconfirmed marker never changes the BCN,
+the orbit counter or the run state.
 
-Each crossing is labelled with the crossing number and orbit of its data:
+Each crossing is labelled with the crossing number and orbit of its data, as
+follows.
 
-* data BCN = (BCN - BCN_OFFSET) mod ORBIT_LENGTH;
-* data orbit = orbit counter, minus 1 when BCN < BCN_OFFSET.
+* data BCN = (BCN - BCN_OFFSET) mod ORBIT_LENGTH
+* data orbit = orbit counter, minus 1 when BCN < BCN_OFFSET
 
 Both labels appear in the output frames, the readout records and the event
 headers. A 9-bit sequence number counts every crossing from 0 after a core
@@ -195,8 +198,8 @@ carry the overhead nibble given below.
 
 The marker is 0xA5C. The crossing number is the low eight bits of the data BCN
 of the crossing. The CRC is CRC-16/CCITT (polynomial 0x1021, initial value
-0xFFFF, no reflection, no final XOR) over 560 bits, taken MSB first: all 64 bits
-of words 0 to 4, then bits [59:0] of words 5 to 8.
+0xFFFF, no reflection, no final XOR) over 560 bits, taken MSB first from all 64
+bits of words 0 to 4 and then from bits [59:0] of words 5 to 8.
 
 A raw layer value of 1023 marks a saturated front end.
 
@@ -212,7 +215,8 @@ tower is eta * PHI + phi.
 
 The frame of crossing n may arrive with a skew of 0 to 16 cycles. A lane with
 skew d presents word 0 of the frame for the crossing slot that starts with
-strobe cycle c in cycle c + d. Skews may differ between lanes by up to 16 cycles.
+strobe cycle c in cycle c + d. Skews may differ between lanes by up to 16
+cycles.
 
 5. Link Receive and Alignment
 =============================
@@ -251,11 +255,11 @@ cycle c + ALIGN_LATENCY - 3 is still framed in LOCKED.
 Each lane keeps four frame slots. Every frame completed in LOCKED, including
 the one that completes the lock count, is written to the next slot in turn,
 with its received crossing-number field as the tag and its marker and CRC
-result. With LOCK_GOOD = 1 the HUNT candidate that locks is kept. One slot always
-receives the frame in progress, so at most the three most recently completed
-frames are held, and a kept frame empties the slot of the frame kept three
-frames earlier. Frames completed in HUNT or VERIFY are not kept. Leaving LOCKED
-empties all four slots.
+result. With LOCK_GOOD = 1 the HUNT candidate that locks is kept. One slot
+always receives the frame in progress, so at most the three most recently
+completed frames are held, and a kept frame empties the slot of the frame kept
+three frames earlier. Frames completed in HUNT or VERIFY are not kept. Leaving
+LOCKED empties all four slots.
 
 5.3 Alignment
 -------------
@@ -301,13 +305,12 @@ exactly one status for the crossing, taken in this order:
    ======  =================  ===========================================================
 
 A disabled lane still delivers and empties a matching slot. A crossing-number
-status adds to the lane's run of consecutive crossing-number errors. Any other
-status of a locked lane ends that run, and the run is cleared whenever the lane
-is not in LOCKED. Each status from 2 to 6 increments its own 16-bit saturating
-counter of the lane, and CLEAR_COUNTERS wins over an increment in the same
-cycle. A lane whose
-status is not good has failed for the crossing. Its towers read as zero and
-invalid, and its bit is set in the failed-lane mask of the crossing.
+status adds to the run of consecutive crossing-number errors of the lane. Any
+other status of a locked lane ends that run, and the run is cleared whenever
+the lane is not in LOCKED. Each status from 2 to 6 increments its own 16-bit
+saturating counter of the lane (section 11.3). A lane whose status is not good
+has failed for the crossing. Its towers read as zero and invalid, and its bit
+is set in the failed-lane mask of the crossing.
 
 6. Algorithms
 =============
@@ -316,12 +319,12 @@ invalid, and its bit is set in the failed-lane mask of the crossing.
 ---------------
 
 Each tower has one calibration word per layer (section 11.6). A layer value e is
-calibrated in this order:
+calibrated in the order below.
 
-1. masked layer: 0;
-2. raw value 1023: 1023;
-3. e = max(raw - PEDESTAL, 0);
-4. e = (e * GAIN + 32) >> 6, then clamped to 1023;
+1. A masked layer gives 0.
+2. A raw value of 1023 gives 1023.
+3. e = max(raw - PEDESTAL, 0).
+4. e = (e * GAIN + 32) >> 6, then clamped to 1023.
 5. e = 0 when e < NOISE_THRESHOLD.
 
 A calibrated value of 1023 is saturated. The tower total is EM + hadronic
@@ -346,12 +349,12 @@ A core tower is an e/gamma seed when its EM value is at least
 EG_SEED_THRESHOLD and greater than 0, and it beats every other tower of its
 3x3 EM neighbourhood. For a seed:
 
-* cluster = the largest of the four 2x2 EM sums that contain the seed;
-* had = the 3x3 hadronic sum around the seed;
-* ring = the 5x5 total sum minus the 3x3 total sum around the seed;
-* the seed is rejected when 128 * had > EG_HAD_FRACTION * cluster;
-* iso = 1 when 128 * ring <= EG_ISO_FRACTION * cluster;
-* sat = 1 when any EM value of the 3x3 neighbourhood is 1023.
+* cluster = the largest of the four 2x2 EM sums that contain the seed
+* had = the 3x3 hadronic sum around the seed
+* ring = the 5x5 total sum minus the 3x3 total sum around the seed
+* the seed is rejected when 128 * had > EG_HAD_FRACTION * cluster
+* iso = 1 when 128 * ring <= EG_ISO_FRACTION * cluster
+* sat = 1 when any EM value of the 3x3 neighbourhood is 1023
 
 A kept seed is the candidate of its 2x2 tile, with E_T = cluster, or 0xFFFF when
 sat is set. Each 2x2 tile holds at most one seed.
@@ -394,12 +397,12 @@ are reported, and slots beyond the number of candidates are zero.
 6.7 Energy sums
 ---------------
 
-Sums cover the core towers.
+The sums cover the core towers and are defined below.
 
-* ET = sum of tower totals;
+* ET = sum of tower totals
 * Ex = (sum over core columns j of COS[j] * C[j]) >> 11, arithmetic shift,
-  where C[j] is the sum of the totals of core column j;
-* Ey likewise with SIN[j];
+  where C[j] is the sum of the totals of core column j
+* Ey likewise with SIN[j]
 * HT = sum of E of every jet candidate with E >= HT_THRESHOLD (E before the
   substitution of 0xFFFF). Empty tiles never count.
 
@@ -411,7 +414,7 @@ sets the ET, Ex and Ey flags, whatever COS or SIN its column has.
 6.8 Objects
 -----------
 
-Every reported object is a 32-bit word.
+Every reported object is a 32-bit word with the fields below.
 
 .. table:: Object word
 
@@ -438,7 +441,7 @@ An empty slot is the all-zero word.
 Each crossing produces one frame of nine 64-bit words on each of the four
 output lanes. Words 1 to 7 of the four lanes hold 56 payload slots of 32 bits.
 Slot p = 14k + 2(w - 1) + h is in word w of lane k, bits [31:0] for h = 0 and
-[63:32] for h = 1.
+[63:32] for h = 1. The words of lane k are given in the table below.
 
 .. table:: Output frame words of lane k
 
@@ -453,7 +456,7 @@ Slot p = 14k + 2(w - 1) + h is in word w of lane k, bits [31:0] for h = 0 and
 
 The CRC is the function of section 4.1 over all 512 bits of words 0 to 7, MSB
 of word 0 first. Bit 4 of word 0 is the OR of the four sum flags and the sat
-bits of all reported objects.
+bits of all reported objects. The payload slots hold the fields below.
 
 .. table:: Payload slots
 
@@ -513,9 +516,9 @@ latency buffer row given by its sequence number.
 9.1 Accepts and events
 ----------------------
 
-An accept is taken only while the run state is RUNNING. An orbit boundary
-takes effect in its own crossing, so an accept in the crossing that enters
-RUNNING is taken and one in the crossing that leaves STOPPING is not. An accept in the
+An accept is taken only while the run state is RUNNING. An orbit boundary takes
+effect in its own crossing, so an accept in the crossing that enters RUNNING is
+taken and one in the crossing that leaves STOPPING is not. An accept in the
 crossing of sequence number q triggers crossing t = q - L1_LATENCY and reads
 out the window of crossings t - PRE to t + POST (sequence numbers mod 512),
 where PRE and POST come from READOUT_WINDOW. Each taken accept occupies one of
@@ -524,12 +527,12 @@ event is accepted on the readout port. ``busy_o`` is high while fewer than four
 slots are free. A slot freed by the last word of an event taken in cycle x is
 available to an accept whose phase-0 cycle is c when x <= c + 2. ``busy_o`` and
 RO_STATUS show a freed slot from cycle x + 1, and a slot taken by an accept
-whose phase-0 cycle is c from cycle c + 3. An accept that finds no free slot
-is dropped and counted in RO_LOST. So is an accept whose phase-0 cycle comes
-less than nine cycles after that of the last accept taken, which only a phase
-move can cause (section 3.1). A dropped accept still consumes an event
-number, and the header of the next event taken reports the number of accepts
-dropped between the previous taken accept and its own.
+whose phase-0 cycle is c from cycle c + 3. An accept that finds no free slot is
+dropped and counted in RO_LOST. So is an accept whose phase-0 cycle comes less
+than nine cycles after that of the last accept taken, which only a phase move
+can cause (section 3.1). A dropped accept still consumes an event number, and
+the header of the next event taken reports the number of accepts dropped
+between the previous taken accept and its own.
 
 After a core reset every latency-buffer row holds undefined data until it is
 written again, so the records of an event whose window reaches back before the
@@ -544,7 +547,8 @@ when it is read.
 
 Events leave in the order of their accepts. Each event is two header words
 followed by the records of its window, oldest first, with ``ro_tlast_o`` on the
-last word. An event has 2 + 20 * (PRE + POST + 1) words.
+last word. An event has 2 + 20 * (PRE + POST + 1) words. The header words are
+given below.
 
 .. table:: Event header words
 
@@ -592,10 +596,10 @@ triggers neither spy.
 
 The input spy records the words that the aligner delivers, also for a lane
 that fails the crossing. For a lane whose frame of that crossing arrived with a
-CRC or marker error, these are the words of that frame as they were received. For a lane
-that is disabled or unlocked, or that holds no complete frame of the expected
-crossing, the recorded words are undefined. The failed-lane mask is not
-recorded.
+CRC or marker error, these are the words of that frame as they were received.
+For a lane that is disabled or unlocked, or that holds no complete frame of the
+expected crossing, the recorded words are undefined. The failed-lane mask is
+not recorded.
 
 10.2 Output spy
 ---------------
@@ -672,6 +676,8 @@ and 33 cycles after it.
 11.3 Control and status
 -----------------------
 
+The control and status registers are listed below.
+
 .. table:: Control and status registers
 
    ========  ==============  ====  ========================================================  ==========
@@ -706,6 +712,8 @@ CLEAR_COUNTERS clears STROBE_ERRORS, ORBIT_ERRORS, RO_LOST, RO_EVENTS and every
 lane counter, and wins over a count in the same cycle. ORBIT_LENGTH and
 STROBE_CONFIRM take effect at once.
 
+Each lane has the status registers below.
+
 .. table:: Lane registers, lane l at 0x00800 + 0x20 * l
 
    ======  =============  ====  ===========================================  =====
@@ -722,7 +730,8 @@ STROBE_CONFIRM take effect at once.
 11.4 Physics scalars
 --------------------
 
-These registers are double-buffered as described in section 11.2.
+The physics scalars are listed below. They are double-buffered as described in
+section 11.2.
 
 .. table:: Physics scalar registers
 
@@ -760,7 +769,7 @@ back sign-extended to 32 bits. These registers are physics registers.
 
 The calibration word of tower t and layer L (0 EM, 1 hadronic) is at
 0x02000 + 8t + 4L for t = 0 to NUM_TOWERS - 1. These registers are physics
-registers.
+registers, and each holds the fields below.
 
 .. table:: Calibration word
 

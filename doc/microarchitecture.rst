@@ -91,7 +91,8 @@ units. ``dbk_ctrl`` rejects unmapped addresses, physics writes outside IDLE and
 accesses during core reset itself and sends no request for them. Range checks
 and read-only checks inside a range are made by the owning unit. ``dbk_ctrl``
 also clears the read data of every write and every refused access, so PRDATA is
-0 for them whatever ``rdata`` the unit returns.
+0 for them whatever ``rdata`` the unit returns. The address ranges of the units
+are given below.
 
 .. table:: Address ranges by unit
 
@@ -278,19 +279,18 @@ leaves exactly then.
 
 ``dbk_out_fmt`` keeps the tag and failed-lane mask of each crossing from
 ``rows_first`` in a four-entry queue, an instance of the common flip-flop FIFO
-cell ``dbk_fifo``. A pulse delay line of START_DELAY - 2
-cycles marks the load cycle L, in which the captured jet list, cluster list and
-sums are assembled into the 20-word record register. The record register drives
-``rec_o`` and is read by the word sequencer, which produces words 0 to 7 of all
-four lanes in cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each
-lane is updated by one 64-bit parallel step per word. Each CRC bit is the XOR
-of a constant set of data and state bits, and the package builds these tap
-matrices from the polynomial at elaboration. The lane receivers use the same
-function. The output words are registered once more, so word
-0 leaves at L + 2.
+cell ``dbk_fifo``. A pulse delay line of START_DELAY - 2 cycles marks the load
+cycle L, in which the captured jet list, cluster list and sums are assembled
+into the 20-word record register. The record register drives ``rec_o`` and is
+read by the word sequencer, which produces words 0 to 7 of all four lanes in
+cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each lane is
+updated by one 64-bit parallel step per word. Each CRC bit is the XOR of a
+constant set of data and state bits, and the package builds these tap matrices
+from the polynomial at elaboration. The lane receivers use the same function.
+The output words are registered once more, so word 0 leaves at L + 2.
 
-The timing of one crossing relative to its ``rows_first`` cycle R is given in the
-table below.
+The timing of one crossing relative to its ``rows_first`` cycle R is given in
+the table below.
 
 .. table:: Output formatter timing
 
@@ -324,19 +324,19 @@ serializer counts that slot itself.
 6.2 Accept and copy
 -------------------
 
-An accept is taken in the cycle of ``acc_valid`` when a slot is free or is freed
-by a last-word handshake in the same cycle, and the last accept taken came at
-least nine cycles earlier. The copy engine then reads rows
-q - L1_LATENCY - PRE to q - L1_LATENCY + POST, one per cycle from the next cycle.
-A record write takes the latency-buffer port first and delays the remaining
-reads by one cycle. Each row read is written into the derandomizer in the
-following cycle, and that write takes the derandomizer port before the
-serializer. Word 0 of the record of crossing t supplies the crossing number,
-orbit and sequence number of the event header. The descriptor is queued with the
-last copy write, at most six cycles after the accept, which is before the next
-accept can be taken. Only a phase move brings two accepts closer than nine
-cycles. The later one is then dropped like one that finds no free slot, so a
-copy never starts while another runs.
+An accept is taken in the cycle of ``acc_valid`` when a slot is free or is
+freed by a last-word handshake in the same cycle, and the last accept taken
+came at least nine cycles earlier. The copy engine then reads rows
+q - L1_LATENCY - PRE to q - L1_LATENCY + POST, one per cycle from the next
+cycle. A record write takes the latency-buffer port first and delays the
+remaining reads by one cycle. Each row read is written into the derandomizer in the following
+cycle, and that write takes the derandomizer port before the serializer. Word 0
+of the record of crossing t supplies the crossing number, orbit and sequence
+number of the event header. The descriptor is queued with the last copy write,
+at most six cycles after the accept, which is before the next accept can be
+taken. Only a phase move brings two accepts closer than nine cycles. The later
+one is then dropped like one that finds no free slot, so a copy never starts
+while another runs.
 
 6.3 Serializer
 --------------
@@ -516,7 +516,8 @@ describes.
 9.1 Structure
 -------------
 
-``dbk_tower_cal`` holds instances and wiring only.
+``dbk_tower_cal`` holds instances and wiring only. Its sub-modules are listed
+in the table below.
 
 .. table:: Sub-modules of dbk_tower_cal
 
@@ -540,18 +541,22 @@ describes.
 The table holds a shadow and an active word (29 bits) per tower and layer, in
 banks of 32 towers (NUM_TOWERS / 32 banks rounded up, the last one partial
 when NUM_TOWERS is not a multiple of 32). Its flip-flops have no load
-multiplexer: they are clocked through ``dbk_clock_gate`` (ASAP7
-``ICGx1_ASAP7_75t_R`` under ``DBK_ASAP7_MACROS``, a latch open while the clock
-is low and an AND otherwise).
+multiplexer, because they are clocked through ``dbk_clock_gate``. The gate is
+the ASAP7 cell ``ICGx1_ASAP7_75t_R`` under ``DBK_ASAP7_MACROS``, and otherwise a
+latch open while the clock is low followed by an AND.
 
-* Shadow: one gate per word. A write reads the addressed word through the
-  bank's read select, merges the byte lanes of PSTRB into it once per bank, and
-  opens the gate of that word only. A write without strobes opens no gate.
-* Active: one gate per bank, opened by ``cfg_commit``, loading every active
-  word of the bank from its shadow word.
-* All gates are open while the reset is asserted, through the test enable of
-  the cell, so that the reset is applied at clock edges as for registers on
-  ``clk_i``. The asynchronous reset alone clears the table in hardware.
+The shadow copy has one gate per word. A write reads the addressed word
+through the read select of the bank, merges the byte lanes of PSTRB into it
+once per bank, and opens the gate of that word only. A write without strobes
+opens no gate.
+
+The active copy has one gate per bank, opened by ``cfg_commit``, which loads
+every active word of the bank from its shadow word.
+
+All gates are open while the reset is asserted, through the test enable of the
+cell, so that the reset is applied at clock edges as for registers on
+``clk_i``. The asynchronous reset alone clears the table in hardware. The table
+below gives the timing of an access.
 
 .. table:: Calibration table timing, cycles after the request
 
@@ -561,7 +566,7 @@ is low and an AND otherwise).
    Request registered          1      Range decode only before the register
    Shadow word loaded          2      Gated clock edge of the word
    Response ready              3      PRDATA is the word before the write
-   Active copy loaded          --     Edge of the cycle of ``cfg_commit``. A shadow
+   Active copy loaded          -      Edge of the cycle of ``cfg_commit``. A shadow
                                       write on the same edge misses that commit
    ==========================  =====  ==================================================
 

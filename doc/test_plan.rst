@@ -69,13 +69,13 @@ to ``build/cov/uncovered.txt``, and annotated sources to ``build/cov/annotate``.
 Every cover point is an SVA ``cover property`` in one of the cover modules
 ``dbk_cov_data``, ``dbk_cov_halo`` and ``dbk_cov_ctrl`` (``dv/cov``), which
 are bound into ``dbk_top`` in both top-level models, in ``dbk_cov_lane``,
-which is bound into every lane receiver in both top-level models and in the
-link receive unit test, or in ``dbk_cov_sums``, which is bound into
-``dbk_esums`` in the top-level models and in the energy-sum unit test
-(``unit-esums``).
-``make coverage`` reads the hit count
-of each point named in the first column of the tables below from the merged
-coverage data, and fails when a point is missing or was never hit.
+which is bound into every lane receiver in both top-level models and in
+``unit-link_rx``, or in ``dbk_cov_sums``, which is bound into ``dbk_esums`` in
+the top-level models and in the four energy-sum unit tests (``unit-esums``,
+``unit-esums_small``, ``unit-esums_e8p12`` and ``unit-esums_e12p8``).
+``make coverage`` reads the hit count of each point named in the first column
+of the tables below from the merged coverage data, and fails when a point is
+missing or was never hit.
 
 The last column names a test in which the point was hit in the last measured
 run.
@@ -119,18 +119,18 @@ The cover points of the trigger path and the readout are listed below.
    ``cp_lane_unlocked``         A crossing failed by an unlocked lane          dbk_cov_data    top-small
    ``cp_lane_align``            A crossing failed by an alignment error        dbk_cov_data    top-corners
    ``cp_lane_bcn``              A crossing failed by a crossing-number error   dbk_cov_data    top-small
-   ``cp_lane_marker``           A crossing failed by a marker error            dbk_cov_data    top-lanes          
-   ``cp_lane_crc``              A crossing failed by a CRC error               dbk_cov_data    top-lanes          
-   ``cp_lane_crc_relock``       A lane that lost lock after a CRC error in a   dbk_cov_data    top-lanes          
+   ``cp_lane_marker``           A crossing failed by a marker error            dbk_cov_data    top-lanes
+   ``cp_lane_crc``              A crossing failed by a CRC error               dbk_cov_data    top-lanes
+   ``cp_lane_crc_relock``       A lane that lost lock after a CRC error in a   dbk_cov_data    top-lanes
                                 run locks again while RUNNING
    ``cp_lane_verify_hunt``      A lane receiver sent from VERIFY back to HUNT  dbk_cov_lane    unit-link_rx,
-                                by a bad frame                                                 top-relock_verify  
+                                by a bad frame                                                 top-relock_verify
    ``cp_window_wrap``           A readout window read across the 512-row wrap  dbk_cov_data    top-corners
                                 of the latency buffer
-   ``cp_derand_full_drop``      An accept dropped because no derandomizer      dbk_cov_data    top-derand_full          
+   ``cp_derand_full_drop``      An accept dropped because no derandomizer      dbk_cov_data    top-derand_full
                                 slot was free
-   ``cp_busy_set``              ``busy_o`` asserted                            dbk_cov_data    top-derand_full          
-   ``cp_busy_clear``            ``busy_o`` released after the sink recovered   dbk_cov_data    top-derand_full          
+   ``cp_busy_set``              ``busy_o`` asserted                            dbk_cov_data    top-derand_full
+   ``cp_busy_clear``            ``busy_o`` released after the sink recovered   dbk_cov_data    top-derand_full
    ===========================  =============================================  ==============  ================
 
 3.2 Control, timing and spies
@@ -152,7 +152,7 @@ reset, except for the core-reset cause itself.
    ``cp_copy_idle``                 Physics copy at an orbit boundary in IDLE     dbk_cov_ctrl    top-small
    ``cp_copy_starting``             Physics copy at the first boundary in         dbk_cov_ctrl    top-small
                                     STARTING
-   ``cp_accept_orbit_ecr``          Accept, orbit marker and event-counter reset  dbk_cov_ctrl    top-timing          
+   ``cp_accept_orbit_ecr``          Accept, orbit marker and event-counter reset  dbk_cov_ctrl    top-timing
                                     taken in one crossing of a run
    ``cp_pslverr_unmapped``          PSLVERR for a read of an unlisted address     dbk_cov_ctrl    top-small
    ``cp_pslverr_read_only``         PSLVERR for a write to a read-only register   dbk_cov_ctrl    top-small
@@ -347,9 +347,8 @@ the orbit boundary of the copy and eight cycles after it, and the lane at skew 8
 two cycles before and seven after. In ``relock_lower`` the frame ending one
 cycle before the boundary was judged with the old value and the frame ending
 seven cycles after it with the new one, so no frame of these lanes ends between
-the two. The lanes are listed
-below, with crossings counted from the crossing at the boundary and the lock
-frames seen, which are the same at seeds 1 to 12.
+the two. The lanes are listed below, with crossings counted from the crossing
+at the boundary and the lock frames seen, which are the same at seeds 1 to 12.
 
 .. table:: Lanes of top-relock_lower_counts
 
@@ -399,8 +398,8 @@ crossings of each clamp direction from its own sums of the arrays it sends.
                                        below -32768 (from one LSB of the scalar sum
                                        past the edge to the largest and smallest Ex
                                        and Ey sums that COS, SIN and unsaturated
-                                       towers allow) and exactly to 32767 and -32768;
-                                       each direction on at least four crossings, each
+                                       towers allow) and exactly to 32767 and -32768.
+                                       Each direction on at least four crossings, each
                                        with its flag seen set
    ``top-esums_clamp_small``  small    As ``top-esums_clamp`` with the two whole-core   As ``top-esums_clamp``
                                        coefficient tables only
@@ -451,9 +450,9 @@ column on its own.
    =========================  =======  ===============================================  =======================================
 
 The cover points in the last column were read from the coverage data of each
-test run with ``SEED=1``. ``top-prdata`` found that a write to a calibration word
-returned the stored word as PRDATA. The register bridge now clears PRDATA on
-every write, and the test passes.
+test run with ``SEED=1``. ``top-prdata`` found that a write to a calibration
+word returned the stored word as PRDATA. The register bridge now clears PRDATA
+on every write, and the test passes.
 
 6. Crossing Timing and Run-State Scenarios
 ==========================================
@@ -501,15 +500,17 @@ EVENT_COUNT read.
                                    crossings, one of them with a CRC error on one lane.
    ==============================  ==============================================================
 
-Both ``top-phase_move_run`` and ``top-align_latency_change`` set ``follow_min``
-to 50 in meta.txt. For every cut crossing and every ALIGN_LATENCY change, the
-reference model then requires at least 50 compared frames before the next one,
-an orbit boundary among them and at least one of them with HT above 0, so that
-a jet batch paired with the wrong crossing would show in the sums of a compared
-frame. The model reports these counts for every test. A lower ALIGN_LATENCY
-moves T0 of the first crossing after the copy less than nine cycles after the
-one before it, so the fixed latency cannot hold for both, and the
-specification does not say which output frame gives way.
+The tests ``top-phase_move_run``, ``top-align_latency_change``,
+``top-align_latency_counters``, ``top-align_faults`` and ``top-align_playback``
+set ``follow_min`` to 50 in meta.txt. For every cut crossing and every
+ALIGN_LATENCY change, the reference model then requires at least 50 compared
+frames before the next one, an orbit boundary among them and at least one of
+them with HT above 0, so that a jet batch paired with the wrong crossing would
+show in the sums of a compared frame. The model reports these counts for every
+test. A lower ALIGN_LATENCY moves T0 of the first crossing after the copy less
+than nine cycles after the one before it, so the fixed latency cannot hold for
+both. The specification lets one crossing in flight at the copy go without a
+frame, but does not say which one.
 
 The changes that the specification allows while crossings flow, and that can
 shorten a crossing, drop its frame or fail lanes, are driven by the tests
@@ -544,10 +545,9 @@ those listed in the last column.
    Orbit-marker move         Any          ``top-ctrl_flywheel``                None
    ========================  ===========  ===================================  ==============================
 
-Only ``top-phase_move_run``, ``top-align_latency_change``, ``top-align_faults``
-and ``top-align_playback`` require a number of compared frames after each
-change. In the other tests the frames after a
-change are compared for as long as the test runs on.
+Only the five tests that set ``follow_min`` require a number of compared frames
+after each change. In the other tests the frames after a change are compared
+for as long as the test runs on.
 
 Every ALIGN_LATENCY value serves every skew, so a single read of a crossing in
 flight at the copy finds its frame at the old value and at the new one, and a
@@ -575,8 +575,9 @@ In ``top-phase_move_run`` the link frames keep their own grid when the strobe is
 advanced, so they fall behind the new phase by the sum of the advances modulo
 nine. The lane skews of 0 to 8 keep that within the 16 cycles that every
 ALIGN_LATENCY covers. A cut crossing no longer than the lag before its advance
-gets no link frame, and four of the eight cuts are of each kind. The records of a cut crossing's row are not compared, and the
-model reports how many were left out.
+gets no link frame, and four of the eight cuts are of each kind. The records of
+the row of a cut crossing are not compared, and the model reports how many were
+left out.
 
 The specification gives no delay from an APB write to its register, only that
 the write reaches it between the setup phase and PREADY. In
@@ -730,7 +731,8 @@ checked no list.
    ========================  ======  =========  ==========  ===========  ========  ========
 
 The second reset is counted in negative clock edges from the end of the first
-one.
+one. The build sizes and shapes of the two sorter tests at other sizes are
+given below.
 
 .. table:: Sorter tests at other build sizes
 
