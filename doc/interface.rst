@@ -140,8 +140,9 @@ and belong to that crossing. They are ignored in any other cycle.
 
 The local crossing number (BCN) counts crossings from 0 and wraps from
 ORBIT_LENGTH - 1 to 0. Section 11.8 gives the wrap after a write of
-ORBIT_LENGTH. The wrap is an orbit boundary, and the orbit counter increments
-on it. The orbit counter is 0 after a core reset.
+ORBIT_LENGTH. The wrap is an orbit boundary. The orbit counter is 0 after a
+core reset and increments on every orbit boundary, those set by a marker below
+included.
 
 The first orbit marker after a core reset sets the BCN of its crossing to 0 at
 once and counts as an orbit boundary. After that, a marker in a crossing whose
@@ -319,7 +320,8 @@ is set in the failed-lane mask of the crossing.
 ---------------
 
 Each tower has one calibration word per layer (section 11.6). A layer value e is
-calibrated in the order below.
+calibrated by the first of the rules below that applies. Steps 3 to 5 apply in
+order to a layer that is neither masked nor raw 1023.
 
 1. A masked layer gives 0.
 2. A raw value of 1023 gives 1023.
