@@ -25,15 +25,22 @@ if {$has_apb} {
 
   # Every signal between the domains passes a two-flop synchronizer or is a
   # request or response field held stable from its toggle until the toggle
-  # has been synchronized on the other side.
-  set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks pclk_i]
+  # has been synchronized on the other side. The bridge takes a field at least
+  # three destination cycles after its toggle, so one core period, clock
+  # latency excluded, bounds every crossing path with room to spare. Hold
+  # between the unrelated clocks is not timed.
+  foreach {from to} {pclk_i clk_i clk_i pclk_i} {
+    set_max_delay -ignore_clock_latency -from [get_clocks $from] \
+        -to [get_clocks $to] $core_period
+    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+  }
 }
 
 # ----------------------------------------------------------------------------
 # Port groups
 # ----------------------------------------------------------------------------
 set clock_names  {clk_i pclk_i}
-set reset_names  {rst_ni presetn_i}
+set reset_names  {rst_ni presetn_i core_rst_async_ni}
 set apb_names    {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
                   prdata_o pready_o pslverr_o}
 
