@@ -1,3 +1,5 @@
+// An elaboration $fatal must stop the build, which -Wno-fatal would not
+-Werror-USERFATAL
 -f rtl/sorter/sorter.f
 dv/unit/sorter/tb_sorter_shape.sv
 dv/unit/sorter/tb_sorter_sizes.sv

@@ -44,6 +44,15 @@ module tb_sorter_sizes #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
+  // Shape count
+  // ==========================================================================
+  // Stop at elaboration, because the shape loop would index the arrays past
+  // their end.
+  if (NUM_SHAPES > MAX_SHAPES) begin : g_too_many_shapes
+    $fatal(1, "TEST FAILED: %0d shapes, at most %0d", NUM_SHAPES, MAX_SHAPES);
+  end
+
+  // ==========================================================================
   // Shapes
   // ==========================================================================
   for (genvar s = 0; s < NUM_SHAPES; s++) begin : g_shape
@@ -94,11 +103,8 @@ module tb_sorter_sizes #(
       $display("shape %0d: %0d lists checked, %0d errors", s, checked[s], errors[s]);
     end
 
-    // Shape count, and the build sizes that the package gives
-    if (NUM_SHAPES > MAX_SHAPES) begin
-      $display("TEST FAILED: %0d shapes, at most %0d", NUM_SHAPES, MAX_SHAPES);
-      $fatal(1);
-    end else if (CORE_ETA != BUILD_ETA || CORE_PHI != BUILD_PHI || NUM_OBJECTS != BUILD_OBJECTS
+    // Build sizes that the package gives
+    if (CORE_ETA != BUILD_ETA || CORE_PHI != BUILD_PHI || NUM_OBJECTS != BUILD_OBJECTS
         || SHAPE_BATCH[0] != JET_BATCH || SHAPE_BATCH[1] != EG_BATCH
         || SHAPE_BATCHES[0] != CORE_GROUPS || SHAPE_BATCHES[1] != CORE_GROUPS) begin
       $display("TEST FAILED: build is %0dx%0d with %0d objects, not %0dx%0d with %0d", CORE_ETA,
