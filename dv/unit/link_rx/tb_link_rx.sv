@@ -303,6 +303,14 @@ module tb_link_rx;
     skew[3] = 0;
   endfunction
 
+  // Cases that derive skews from ALIGN_LATENCY stop on a skew the receivers
+  // cannot absorb, because their expected cycles assume one in range.
+  function automatic void require_skew(input int lane, input int lane_skew, input string label);
+    if (lane_skew < 0 || lane_skew > SKEW_MAX) begin
+      $fatal(1, "ERROR %s: lane %0d skew %0d outside 0 to %0d", label, lane, lane_skew, SKEW_MAX);
+    end
+  endfunction
+
   // Fills pins and crossings for one phase and returns its last crossing
   function automatic int schedule_phase(input int crossings, input int orbit_length,
                                         input int bcn_start, input bit playback,
@@ -1403,6 +1411,7 @@ module tb_link_rx;
     for (int i = 0; i < 4; i++) begin
       skew[24+i] = active.align_latency - 21 + i;
       events[24+i][5] = EV_DATA;
+      require_skew(24 + i, skew[24+i], "candidate read across a drop");
     end
     first = num_xing;
     last  = schedule_phase(20, 3564, 600, 0);
@@ -1431,6 +1440,8 @@ module tb_link_rx;
       events[12+i][5] = EV_DATA;
       events[12+i][8] = EV_SLIP;
       slip[12+i][8]   = -(1 + i / 6);
+      require_skew(12 + i, skew[12+i], "slip after a candidate");
+      require_skew(12 + i, skew[12+i] + slip[12+i][8], "slip after a candidate");
     end
     first = num_xing;
     last = schedule_phase(20, 3564, 700, 0);
