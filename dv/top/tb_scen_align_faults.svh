@@ -55,22 +55,9 @@ task automatic expect_copied(int step);
                  timing.crossings - 1));
 endtask
 
-// A lower may leave one crossing unread, whose status is then counted or not
-task automatic lane_counter_within(int lane, logic [REG_ADDR_W-1:0] offset, int low, int high);
-  logic [31:0] data;
-  reg_read(lane_reg(lane, offset), data);
-  if (data < low || data > high) begin
-    fail($sformatf("lane %0d counter %02x is %0d, expected %0d to %0d", lane, offset, data, low,
-                   high));
-  end
-endtask
-
 task automatic other_lanes_clean(int skip_a, int skip_b);
   for (int lane = 0; lane < NUM_LANES; lane++) begin
-    if (lane inside {skip_a, skip_b}) continue;
-    for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4) begin
-      reg_expect(lane_reg(lane, REG_ADDR_W'(offset)), 32'd0);
-    end
+    if (!(lane inside {skip_a, skip_b})) check_lane_clean(lane);
   end
 endtask
 
@@ -136,8 +123,10 @@ task automatic test_align_faults();
     // Counters of this copy alone, once the loss lane has relocked
     wait_crossings(14);
     check_lanes_locked();
+
+    // A lower may leave one crossing unread, whose status is then counted or not
     if (lower) begin
-      lane_counter_within(crc_lane, LANE_CRC_OFS, crc_frames - 1, crc_frames);
+      check_lane_counter(crc_lane, LANE_CRC_OFS, crc_frames - 1, crc_frames);
     end else begin
       reg_expect(lane_reg(crc_lane, LANE_CRC_OFS), 32'(crc_frames));
     end
@@ -147,9 +136,9 @@ task automatic test_align_faults();
     reg_expect(lane_reg(crc_lane, LANE_UNLOCKED_OFS), 32'd0);
     reg_expect(lane_reg(loss_lane, LANE_CRC_OFS), 32'd0);
     reg_expect(lane_reg(loss_lane, LANE_MARKER_OFS), 32'd0);
-    lane_counter_at_least(loss_lane, LANE_BCN_OFS, BCN_ERR_LIMIT_RESET);
+    check_lane_counter(loss_lane, LANE_BCN_OFS, BCN_ERR_LIMIT_RESET, COUNTER_MAX);
     reg_expect(lane_reg(loss_lane, LANE_ALIGN_OFS), 32'd0);
-    lane_counter_at_least(loss_lane, LANE_UNLOCKED_OFS, 1);
+    check_lane_counter(loss_lane, LANE_UNLOCKED_OFS, 1, COUNTER_MAX);
     other_lanes_clean(crc_lane, loss_lane);
     reg_write(CONTROL_ADDR, 32'(1) << CONTROL_CLEAR_BIT);
   end
@@ -225,7 +214,7 @@ task automatic test_align_playback();
     wait_crossings(16);
     check_lanes_locked();
     plays = int'(timing.crossings - cleared) / IN_SPY_ENTRIES;
-    lane_counter_within(crc_lane, LANE_CRC_OFS, plays - 1 - (step % 2 == 0 ? 1 : 0), plays + 1);
+    check_lane_counter(crc_lane, LANE_CRC_OFS, plays - 1 - (step % 2 == 0 ? 1 : 0), plays + 1);
     other_lanes_clean(crc_lane, crc_lane);
     reg_write(CONTROL_ADDR, 32'(1) << CONTROL_CLEAR_BIT);
     cleared = timing.crossings;

@@ -203,11 +203,29 @@ task automatic check_lanes_locked(int skip_lane = -1);
   end
 endtask
 
+task automatic check_lane_clean(int lane);
+  for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4) begin
+    reg_expect(lane_reg(lane, REG_ADDR_W'(offset)), 32'd0);
+  end
+endtask
+
 task automatic check_lane_counters_zero();
-  for (int lane = 0; lane < NUM_LANES; lane++) begin
-    for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4) begin
-      reg_expect(lane_reg(lane, REG_ADDR_W'(offset)), 32'd0);
-    end
+  for (int lane = 0; lane < NUM_LANES; lane++) check_lane_clean(lane);
+endtask
+
+// Lane status counter within low to high. COUNTER_MAX as the upper bound
+// leaves the counter bounded from below only.
+localparam longint COUNTER_MAX = 64'hFFFF_FFFF;
+
+task automatic check_lane_counter(int lane, logic [REG_ADDR_W-1:0] offset, longint low,
+                                  longint high);
+  logic  [31:0] data;
+  string        range;
+  reg_read(lane_reg(lane, offset), data);
+  if (longint'(data) < low || longint'(data) > high) begin
+    if (high == COUNTER_MAX) range = $sformatf("at least %0d", low);
+    else range = $sformatf("%0d to %0d", low, high);
+    fail($sformatf("lane %0d counter %02x is %0d, expected %s", lane, offset, data, range));
   end
 endtask
 
@@ -384,14 +402,12 @@ task automatic test_lanes();
   reg_expect(lane_reg(crc_lane, LANE_MARKER_OFS), 32'd0);
   reg_expect(lane_reg(marker_lane, LANE_MARKER_OFS), 32'd1);
   reg_expect(lane_reg(marker_lane, LANE_CRC_OFS), 32'd0);
-  for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4) begin
-    reg_expect(lane_reg(disabled_lane, REG_ADDR_W'(offset)), 32'd0);
-  end
+  check_lane_clean(disabled_lane);
 
   // Bad frames that complete before the read of an earlier crossing turn it unlocked, so only
   // the first CRC error of the relocking lane is certain even at skew 16.
-  lane_counter_at_least(relock_lane, LANE_CRC_OFS, 1);
-  lane_counter_at_least(relock_lane, LANE_UNLOCKED_OFS, 1);
+  check_lane_counter(relock_lane, LANE_CRC_OFS, 1, COUNTER_MAX);
+  check_lane_counter(relock_lane, LANE_UNLOCKED_OFS, 1, COUNTER_MAX);
   if (gt.fail_frames[relock_lane] < 3) begin
     fail($sformatf(
          "lane %0d failed in %0d frames, expected at least 3",
@@ -399,8 +415,8 @@ task automatic test_lanes();
          gt.fail_frames[relock_lane]
          ));
   end
-  lane_counter_at_least(loss_lane, LANE_BCN_OFS, 1);
-  lane_counter_at_least(bcn_lane, LANE_BCN_OFS, 1);
+  check_lane_counter(loss_lane, LANE_BCN_OFS, 1, COUNTER_MAX);
+  check_lane_counter(bcn_lane, LANE_BCN_OFS, 1, COUNTER_MAX);
 
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     if (lane inside {crc_lane, marker_lane, bcn_lane, relock_lane, loss_lane, slip_lane,
@@ -414,14 +430,6 @@ task automatic test_lanes();
     fail($sformatf("failed-lane mask %09x after recovery", gt.last_mask));
   end
   stop_run();
-endtask
-
-task automatic lane_counter_at_least(int lane, logic [REG_ADDR_W-1:0] offset, int least);
-  logic [31:0] data;
-  reg_read(lane_reg(lane, offset), data);
-  if (data < least)
-    fail($sformatf("lane %0d counter %02x is %0d, expected at least %0d", lane, offset, data, least
-         ));
 endtask
 
 task automatic test_bcn_offset();
