@@ -110,6 +110,10 @@ endfunction
 // ----------------------------------------------------------------------------
 // Configuration
 // ----------------------------------------------------------------------------
+// COS and SIN as written, kept for the sums of the accuracy scenario
+int accuracy_cos[CORE_PHI];
+int accuracy_sin[CORE_PHI];
+
 task automatic write_trig(bit random_values);
   real angle;
   int  cos_value;
@@ -123,6 +127,8 @@ task automatic write_trig(bit random_values);
       cos_value = $rtoi($floor(2047.0 * $cos(angle) + 0.5));
       sin_value = $rtoi($floor(2047.0 * $sin(angle) + 0.5));
     end
+    accuracy_cos[column] = cos_value;
+    accuracy_sin[column] = sin_value;
     reg_write(TRIG_BASE + REG_ADDR_W'(8 * column), 32'(cos_value));
     reg_write(TRIG_BASE + REG_ADDR_W'(8 * column + 4), 32'(sin_value));
   end
@@ -631,16 +637,72 @@ task automatic test_resets();
   stop_run();
 endtask
 
+// The checker compares Ex and Ey with float64 only where neither sum is
+// clamped, so the run goes on until the testbench's own sums have put enough
+// crossings inside the 16-bit range. The margin covers the two crossings with a
+// CRC error, whose failed lane the testbench sums do not leave out.
+localparam int ACCURACY_CROSSINGS = 10000;
+localparam int ACCURACY_MARGIN = 20;
+localparam int ACCURACY_LIMIT = 30000;
+
+// Reset calibration passes the raw values, as in the esums scenarios
+function automatic bit accuracy_unclamped();
+  longint column_sum;
+  longint sx;
+  longint sy;
+  sx = 0;
+  sy = 0;
+  for (int column = 0; column < CORE_PHI; column++) begin
+    column_sum = 0;
+    for (int row = 0; row < CORE_ETA; row++) begin
+      column_sum += longint'(phy.em[HALO+row][HALO+column]) +
+          longint'(phy.had[HALO+row][HALO+column]);
+    end
+    sx += longint'(accuracy_cos[column]) * column_sum;
+    sy += longint'(accuracy_sin[column]) * column_sum;
+  end
+  return esums_in_range(sx >>> TRIG_SHIFT) && esums_in_range(sy >>> TRIG_SHIFT);
+endfunction
+
 task automatic test_accuracy();
+  int sent;
+  int unclamped;
+  bit second_fault;
+  sent         = 0;
+  unclamped    = 0;
+  second_fault = 0;
   write_trig(1);
   phy.random_skews();
   phy.accuracy_mode = 1;
   start_crossings(100);
   start_run();
   phy.crc_faults[3] = 1;
-  wait_crossings(5000);
-  phy.crc_faults[17%NUM_LANES] = 1;
-  wait_crossings(5000);
+
+  // Count each crossing once, at the falling edge after its arrays are drawn
+  while (unclamped < ACCURACY_CROSSINGS + ACCURACY_MARGIN) begin
+    @(negedge clk_i);
+    if (!timing.crossing_start) continue;
+    sent++;
+    if (accuracy_unclamped()) unclamped++;
+    if (!second_fault && unclamped >= ACCURACY_CROSSINGS / 2) begin
+      phy.crc_faults[17%NUM_LANES] = 1;
+      second_fault = 1;
+    end
+    if (sent == ACCURACY_LIMIT) begin
+      fail($sformatf(
+           "accuracy: %0d of %0d crossings unclamped, %0d needed",
+           unclamped,
+           sent,
+           ACCURACY_CROSSINGS + ACCURACY_MARGIN
+           ));
+      break;
+    end
+  end
+  note($sformatf(
+       "accuracy: %0d crossings sent in the run, %0d unclamped by the testbench sums",
+       sent,
+       unclamped
+       ));
   stop_run();
 endtask
 

@@ -318,7 +318,7 @@ module tb_top;
       "readout": max_cycles = 60000;
       "soak": max_cycles = 1000000;
       "soak_dense": max_cycles = 60000;
-      "accuracy": max_cycles = 120000;
+      "accuracy": max_cycles = 300000;
       "corners": max_cycles = 40000;
       "relock_verify": max_cycles = 30000;
       "relock_lower", "relock_lower_counts": max_cycles = 20000;
