@@ -244,19 +244,45 @@ module dbk_pileup
   `DBK_ASSERT_KNOWN(pu_valid_known_a, pu_valid_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Totals are at most 2046, so neither the density product nor the scaled
-  // window sum carries past the bits that are kept.
-  logic rho_overflow;
+  // Each density is the row mean scaled by 256. The table rounds 65536 / n to
+  // the nearest integer and the product is truncated, so n * rho stays within
+  // sum * n / 512 + n of 256 * sum. The check multiplies to avoid a divider.
+  logic [ROWS_PER_GROUP-1:0][PU_SUM_W-1:0] sva_sum_q;
+  logic [ROWS_PER_GROUP-1:0][PU_SUM_W-1:0] sva_sum_d1_q;
+  logic [ROWS_PER_GROUP-1:0][ COUNT_W-1:0] sva_count_q;
+  logic [ROWS_PER_GROUP-1:0][ COUNT_W-1:0] sva_count_d1_q;
+  logic                                    sva_density_off;
+
+  always_ff @(posedge clk_i) begin
+    sva_sum_q      <= row_sum_q;
+    sva_sum_d1_q   <= sva_sum_q;
+    sva_count_q    <= row_count_q;
+    sva_count_d1_q <= sva_count_q;
+  end
 
   always_comb begin
-    rho_overflow = 1'b0;
+    sva_density_off = 1'b0;
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-      rho_overflow |= (product[r] >> (RHO_SHIFT + RHO_W)) != '0;
-      rho_overflow |= (scaled[r] >> (PU_SHIFT + PU_TERM_W)) != '0;
+      longint sum;
+      longint count;
+      longint rho;
+      longint error;
+      sum   = longint'(sva_sum_d1_q[r]);
+      count = longint'(sva_count_d1_q[r]);
+      rho   = longint'(rho_q[FRAME_ROWS-ROWS_PER_GROUP+r]);
+      error = rho * count - 256 * sum;
+      if (error < 0) begin
+        error = -error;
+      end
+      if (count == 0) begin
+        sva_density_off |= (rho != 0);
+      end else begin
+        sva_density_off |= (512 * error > sum * count + 512 * count);
+      end
     end
   end
 
-  `DBK_ASSERT(no_density_overflow_a, !rho_overflow, clk_i, rst_ni)
+  `DBK_ASSERT(density_is_row_mean_a, !sva_density_off, clk_i, rst_ni)
 `endif
 
 endmodule

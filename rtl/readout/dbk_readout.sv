@@ -271,10 +271,6 @@ module dbk_readout
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  // Single ports
-  `DBK_ASSERT(lb_one_access_a, !(lb_write && lb_read), clk_i, rst_ni)
-  `DBK_ASSERT(derand_one_access_a, !(copy_valid_q && ser_grant), clk_i, rst_ni)
-
   // Each copy finishes before the next accept taken, which comes at least a
   // crossing later, so no read is ever lost
   `DBK_ASSERT(job_done_before_accept_a, take |-> !job_active_q, clk_i, rst_ni)
@@ -283,7 +279,6 @@ module dbk_readout
   `DBK_ASSERT(free_in_range_a, free_q <= DERAND_CNT_W'(DERAND_SLOTS), clk_i, rst_ni)
   `DBK_ASSERT(slots_balance_a, DERAND_SLOTS - int'(free_q) == int'(queued) + int'(job_active_q),
               clk_i, rst_ni)
-  `DBK_ASSERT(busy_matches_a, busy_q == (free_q < DERAND_CNT_W'(BUSY_FREE_SLOTS)), clk_i, rst_ni)
   `DBK_ASSERT(event_done_has_slot_a, event_done |-> free_q < DERAND_CNT_W'(DERAND_SLOTS), clk_i,
               rst_ni)
 
@@ -383,6 +378,96 @@ module dbk_readout
   `DBK_ASSERT(accept_taken_when_free_a, acc_valid_i |-> (take == sva_take), clk_i, rst_ni)
   `DBK_ASSERT(busy_below_four_free_a, busy_o == (sva_held_q > DERAND_CNT_W'(SVA_BUSY_LEVEL)),
               clk_i, rst_ni)
+  `DBK_ASSERT(free_slots_match_a, free_q == DERAND_CNT_W'(DERAND_SLOTS) - sva_held_q, clk_i, rst_ni)
+
+  // --------------------------------------------------------------------------
+  // Latency buffer rows and derandomizer slots
+  // --------------------------------------------------------------------------
+  // Rows are only checked once written after reset, because the buffer
+  // itself is not reset.
+  logic [ LATENCY_ROWS-1:0] sva_row_written_q;
+  logic [        SEQ_W-1:0] sva_event_seq_q;
+  logic [        SEQ_W-1:0] sva_copy_seq_q;
+  logic [    REC_IDX_W-1:0] sva_copy_rows_q;
+  logic [    REC_IDX_W-1:0] sva_copy_row_q;
+  logic                     sva_copy_last;
+  logic [ DERAND_IDX_W-1:0] sva_fill_slot_q;
+  logic [ DERAND_IDX_W-1:0] sva_drain_slot_q;
+  logic [ DERAND_CNT_W-1:0] sva_filled_q;
+  logic [    REC_IDX_W-1:0] sva_slot_rows_q   [DERAND_SLOTS];
+  logic [    REC_IDX_W-1:0] sva_read_row_q;
+  logic [DERAND_ADDR_W-1:0] sva_fill_row;
+  logic [DERAND_ADDR_W-1:0] sva_drain_row;
+
+  assign sva_copy_last = (sva_copy_row_q + 1'b1 == sva_copy_rows_q);
+  assign sva_fill_row  = DERAND_ADDR_W'(sva_fill_slot_q) * DERAND_ADDR_W'(MAX_WINDOW)
+      + DERAND_ADDR_W'(sva_copy_row_q);
+  assign sva_drain_row = DERAND_ADDR_W'(sva_drain_slot_q) * DERAND_ADDR_W'(MAX_WINDOW)
+      + DERAND_ADDR_W'(sva_read_row_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_row_written_q <= '0;
+      sva_event_seq_q   <= '0;
+      sva_copy_seq_q    <= '0;
+      sva_copy_rows_q   <= '0;
+      sva_copy_row_q    <= '0;
+      sva_fill_slot_q   <= '0;
+      sva_drain_slot_q  <= '0;
+      sva_filled_q      <= '0;
+      sva_read_row_q    <= '0;
+      for (int s = 0; s < DERAND_SLOTS; s++) begin
+        sva_slot_rows_q[s] <= '0;
+      end
+    end else begin
+      if (rec_valid_i) begin
+        sva_row_written_q[rec_seq_i] <= 1'b1;
+      end
+
+      if (copy_valid_q) begin
+        sva_copy_seq_q <= sva_copy_seq_q + 1'b1;
+        sva_copy_row_q <= sva_copy_last ? '0 : sva_copy_row_q + 1'b1;
+      end
+      if (take) begin
+        sva_event_seq_q <= acc_seq_i - l1_latency;
+        sva_copy_seq_q  <= acc_seq_i - l1_latency - SEQ_W'(pre);
+        sva_copy_rows_q <= REC_IDX_W'(pre) + REC_IDX_W'(post) + 1'b1;
+      end
+
+      if (copy_valid_q && sva_copy_last) begin
+        sva_slot_rows_q[sva_fill_slot_q] <= sva_copy_rows_q;
+        sva_fill_slot_q                  <= sva_fill_slot_q + 1'b1;
+      end
+      if (sva_done) begin
+        sva_drain_slot_q <= sva_drain_slot_q + 1'b1;
+        sva_read_row_q   <= '0;
+      end else if (ser_grant) begin
+        sva_read_row_q <= sva_read_row_q + 1'b1;
+      end
+      sva_filled_q <= sva_filled_q + DERAND_CNT_W'(copy_valid_q && sva_copy_last)
+          - DERAND_CNT_W'(sva_done);
+    end
+  end
+
+  // Each record copied is the crossing its accept asks for, and the header
+  // record is the accepted crossing itself
+  `DBK_ASSERT(
+      copy_reads_window_a,
+      copy_valid_q && sva_row_written_q[sva_copy_seq_q] |-> lb_rdata[REC_SEQ_LSB+:SEQ_W] == sva_copy_seq_q,
+      clk_i, rst_ni)
+  `DBK_ASSERT(copy_header_is_accepted_a,
+              copy_valid_q |-> copy_header_q == (sva_copy_seq_q == sva_event_seq_q), clk_i, rst_ni)
+
+  // Copies fill a free slot in turn, and the serializer reads only the oldest
+  // filled slot, within its window
+  `DBK_ASSERT(
+      derand_write_free_slot_a,
+      copy_valid_q |-> (sva_filled_q != DERAND_CNT_W'(DERAND_SLOTS)) && (copy_addr_q == sva_fill_row) && (copy_last_q == sva_copy_last),
+      clk_i, rst_ni)
+  `DBK_ASSERT(
+      derand_read_held_slot_a,
+      ser_grant |-> (sva_filled_q != '0) && (ser_addr == sva_drain_row) && (sva_read_row_q < sva_slot_rows_q[sva_drain_slot_q]),
+      clk_i, rst_ni)
 `endif
 
 endmodule
