@@ -114,7 +114,7 @@ regmap-check:
 # ----------------------------------------------------------------------------
 # Aggregate targets
 # ----------------------------------------------------------------------------
-TEST_TARGETS := $(TOP_TESTS) $(addprefix sweep-top-,$(SWEEP_BUILDS)) \
+TEST_TARGETS := $(TOP_TESTS) $(addprefix sweep-top-,$(SWEEP_BUILDS)) $(SWEEP_EXTRA_TARGETS) \
                 $(addprefix unit-,$(UNIT_TESTS)) $(ICARUS_TESTS) regmap-check
 
 models: $(TOP_MODELS) $(UNIT_MODELS)

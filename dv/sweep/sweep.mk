@@ -13,12 +13,17 @@ SWEEP_OPT    := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 sweep_defines = $(shell bash -c 'source scripts/builds.sh && build_defines $(1)')
 
-# make test builds these models with the others and runs one test on each
+# make test builds these models with the others and runs small on each
 $(foreach build,$(SWEEP_BUILDS),$(eval MODEL_sweep-top-$(build) := $(SWEEP_DIR)/$(build)/Vtb_top))
+
+# Further tests of make test on the swept models, as build:test
+SWEEP_EXTRA_TESTS   := e8p20w7n12:align_faults e12p12w9n16:esums_clamp_small \
+                       e8p28w9n8:relock_verify e12p24w7n13:spy_crc_lane
+SWEEP_EXTRA_TARGETS := $(addprefix sweep-top-,$(subst :,-,$(SWEEP_EXTRA_TESTS)))
 
 .PHONY: sweep sweep-lint sweep-elab sweep-test $(addprefix sweep-,$(SWEEP_BUILDS)) \
         $(addprefix sweep-lint-,$(SWEEP_BUILDS)) $(addprefix sweep-elab-,$(SWEEP_BUILDS)) \
-        $(addprefix sweep-top-,$(SWEEP_BUILDS))
+        $(addprefix sweep-top-,$(SWEEP_BUILDS)) $(SWEEP_EXTRA_TARGETS)
 
 # ----------------------------------------------------------------------------
 # Aggregate targets
@@ -28,7 +33,7 @@ sweep:
 
 sweep-lint: $(addprefix sweep-lint-,$(SWEEP_BUILDS))
 sweep-elab: $(addprefix sweep-elab-,$(SWEEP_BUILDS))
-sweep-test: $(addprefix sweep-top-,$(SWEEP_BUILDS))
+sweep-test: $(addprefix sweep-top-,$(SWEEP_BUILDS)) $(SWEEP_EXTRA_TARGETS)
 
 $(addprefix sweep-,$(SWEEP_BUILDS)): sweep-%: sweep-lint-% sweep-elab-% sweep-top-%
 
@@ -52,15 +57,33 @@ $(SWEEP_DIR)/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "compile_seconds $$(( $$(date +%s) - start ))" > $(@D)/compile_time.txt
 
-$(addprefix sweep-top-,$(SWEEP_BUILDS)): sweep-top-%: $(if $(RUN_ONLY),,$(SWEEP_DIR)/%/Vtb_top)
-	@test -x $(SWEEP_DIR)/$*/Vtb_top || { echo "model $(SWEEP_DIR)/$*/Vtb_top missing"; exit 1; }
-	@mkdir -p $(SWEEP_DIR)/$*/run
-	@rm -f $(addprefix $(SWEEP_DIR)/$*/run/,$(TOP_LOGS))
+# The swept models are built without dv/cov, so they have no halo tower
+# collector and +tower_log is dropped. Other test arguments of top.mk apply.
+sweep_args = $(filter-out +tower_log,$(TOP_ARGS_$(1)))
+
+# Arguments: build, test, run folder
+define SWEEP_RUN
+	@test -x $(SWEEP_DIR)/$(1)/Vtb_top || { echo "model $(SWEEP_DIR)/$(1)/Vtb_top missing"; exit 1; }
+	@mkdir -p $(3)
+	@rm -f $(addprefix $(3)/,$(TOP_LOGS))
 	@start=$$(date +%s); \
-	$(SWEEP_DIR)/$*/Vtb_top $(RUN_FLAGS) +test=$(SWEEP_TEST) +outdir=$(SWEEP_DIR)/$*/run +seed=$(SEED) \
-	  > $(SWEEP_DIR)/$*/run/sim.log 2>&1; rc=$$?; \
-	echo "run_seconds $$(( $$(date +%s) - start ))" > $(SWEEP_DIR)/$*/run_time.txt; \
-	tail -5 $(SWEEP_DIR)/$*/run/sim.log; \
-	grep -q "^TEST PASSED" $(SWEEP_DIR)/$*/run/sim.log && [ $$rc -eq 0 ]
+	$(SWEEP_DIR)/$(1)/Vtb_top $(RUN_FLAGS) +test=$(2) +outdir=$(3) +seed=$(SEED) \
+	  $(call sweep_args,$(2)) > $(3)/sim.log 2>&1; rc=$$?; \
+	echo "run_seconds $$(( $$(date +%s) - start ))" > $(3)/run_time.txt; \
+	tail -5 $(3)/sim.log; \
+	grep -q "^TEST PASSED" $(3)/sim.log && [ $$rc -eq 0 ]
 	@test -f $(TOP_CHECKER) || { echo "$(TOP_CHECKER) missing, model check cannot run"; exit 1; }
-	$(PYTHON) $(TOP_CHECKER) $(SWEEP_DIR)/$*/run
+	$(PYTHON) $(TOP_CHECKER) $(3)
+endef
+
+$(addprefix sweep-top-,$(SWEEP_BUILDS)): sweep-top-%: $(if $(RUN_ONLY),,$(SWEEP_DIR)/%/Vtb_top)
+	$(call SWEEP_RUN,$*,$(SWEEP_TEST),$(SWEEP_DIR)/$*/run)
+
+# A further test runs in a folder of its own, so make test can run it beside small
+define SWEEP_EXTRA_RULE
+MODEL_sweep-top-$(1)-$(2) := $(SWEEP_DIR)/$(1)/Vtb_top
+sweep-top-$(1)-$(2): $(if $(RUN_ONLY),,$(SWEEP_DIR)/$(1)/Vtb_top)
+	$$(call SWEEP_RUN,$(1),$(2),$(SWEEP_DIR)/$(1)/$(2))
+endef
+
+$(foreach pair,$(SWEEP_EXTRA_TESTS),$(eval $(call SWEEP_EXTRA_RULE,$(word 1,$(subst :, ,$(pair))),$(word 2,$(subst :, ,$(pair))))))
