@@ -627,8 +627,7 @@ task automatic test_relock_verify();
     if (lane inside {1, 4, 6}) continue;
     if (gt.fail_frames[lane] != 0)
       fail($sformatf("lane %0d failed in %0d frames", lane, gt.fail_frames[lane]));
-    for (int offset = int'(LANE_CRC_OFS); offset <= int'(LANE_UNLOCKED_OFS); offset += 4)
-      reg_expect(lane_reg(lane, REG_ADDR_W'(offset)), 32'd0);
+    check_lane_clean(lane);
   end
   stop_run();
   relock_copy();
