@@ -2,6 +2,7 @@
 // tb_scen_relock.svh : bad verify frame during a relock
 // ============================================================================
 
+// verilog_format: off
 localparam int RELOCK_LOCK_GOOD = 12;
 localparam int RELOCK_LOSS_DROP = 8;
 localparam int RELOCK_BEFORE    = 6;
@@ -11,13 +12,13 @@ localparam int RELOCK_PINNED    = 90;
 
 // Copy of LOCK_GOOD while lanes verify, in crossings after the boundary before
 // the copy. A lane's twelfth good frame comes 14 frames after its first CRC fault.
-localparam int COPY_LOCK_GOOD   = 15;
-localparam int COPY_LANE_NEW    = 2;
-localparam int COPY_LANE_EITHER = 3;
-localparam int COPY_LANE_OLD    = 5;
-localparam int COPY_FAULT_NEW   = 55;
+localparam int COPY_LOCK_GOOD    = 15;
+localparam int COPY_LANE_NEW     = 2;
+localparam int COPY_LANE_EITHER  = 3;
+localparam int COPY_LANE_OLD     = 5;
+localparam int COPY_FAULT_NEW    = 55;
 localparam int COPY_FAULT_EITHER = 49;
-localparam int COPY_FAULT_OLD   = 35;
+localparam int COPY_FAULT_OLD    = 35;
 
 localparam int LANE_HUNT   = 0;
 localparam int LANE_VERIFY = 1;
@@ -28,6 +29,7 @@ localparam int STATUS_ALIGN    = 3;
 localparam int STATUS_BCN      = 4;
 localparam int STATUS_CRC      = 6;
 localparam int STATUS_GOOD     = 7;
+// verilog_format: on
 
 typedef struct {
   longint                setup;
@@ -37,31 +39,31 @@ typedef struct {
 } relock_read_t;
 
 // Episode being run
-int           relock_lane;
-int           relock_skew;
-int           relock_align;
-int           relock_verify_frame;
-longint       relock_first;
-longint       relock_first_cycle;
-longint       relock_candidate;
-longint       relock_verify;
-longint       relock_last;
-bit           relock_done;
-bit           relock_bad          [longint];
-bit           relock_lost         [longint];
+int relock_lane;
+int relock_skew;
+int relock_align;
+int relock_verify_frame;
+longint relock_first;
+longint relock_first_cycle;
+longint relock_candidate;
+longint relock_verify;
+longint relock_last;
+bit relock_done;
+bit relock_bad[longint];
+bit relock_lost[longint];
 
 // Prediction from the receiver rules
-int           relock_status       [longint];
-longint       relock_change_cycle [$];
-int           relock_change_state [$];
-longint       relock_fail_crossing;
-int           relock_fail_good;
-int           relock_straddles;
+int relock_status[longint];
+longint relock_change_cycle[$];
+int relock_change_state[$];
+longint relock_fail_crossing;
+int relock_fail_good;
+int relock_straddles;
 
 // What was seen
-relock_read_t relock_reads        [$];
-bit           relock_pin_valid    [longint];
-lane_word_t   relock_pin_word     [longint];
+relock_read_t relock_reads[$];
+bit relock_pin_valid[longint];
+lane_word_t relock_pin_word[longint];
 
 function automatic longint relock_cycle(longint crossing);
   return relock_first_cycle + CROSSING_CYCLES * (crossing - relock_first);
@@ -88,7 +90,7 @@ function automatic void relock_predict(int lock_bad, int bcn_limit);
   int     good;
   int     bad_run;
   int     bcn_run;
-  longint kept     [$];
+  longint kept      [$];
   longint hunt_from;
   longint drop_at;
   longint from;
@@ -170,7 +172,8 @@ function automatic void relock_predict(int lock_bad, int bcn_limit);
 
     // Alignment read of the crossing whose horizon this is
     for (longint n = relock_first - RELOCK_BEFORE; n <= relock_last; n++) begin
-      if (relock_cycle(n) + relock_align - 4 != at || n < relock_first - RELOCK_BEFORE + 3) continue;
+      if (relock_cycle(n) + relock_align - 4 != at || n < relock_first - RELOCK_BEFORE + 3)
+        continue;
       index = -1;
       foreach (kept[i]) if (kept[i] == n) index = i;
       if (state != LANE_LOCKED) begin
@@ -182,8 +185,8 @@ function automatic void relock_predict(int lock_bad, int bcn_limit);
         bcn_run = 0;
       end else begin
         frame_end = relock_cycle(n) + relock_skew + WORDS_PER_FRAME - 1;
-        status = (!relock_lost.exists(n) && frame_end > at && frame_end - 4 <= at) ?
-            STATUS_ALIGN : STATUS_BCN;
+        status = (!relock_lost.exists(n) && frame_end > at && frame_end - 4 <= at) ? STATUS_ALIGN :
+            STATUS_BCN;
         if (status == STATUS_BCN) begin
           bcn_run++;
           if (bcn_run >= bcn_limit) drop_at = relock_cycle(n) + relock_align - 3;
@@ -265,8 +268,8 @@ task automatic relock_inject(bit loss_drop, int gap_after, int lock_bad, int bcn
 
   relock_wait_start(relock_verify);
   if (phy.crc_faults[relock_lane] != 0 || phy.loss_frames[relock_lane] != 0)
-    fail($sformatf("lane %0d: drop faults not all sent before crossing %0d", relock_lane,
-                   relock_verify));
+    fail($sformatf(
+         "lane %0d: drop faults not all sent before crossing %0d", relock_lane, relock_verify));
   phy.crc_faults[relock_lane] = 1;
   if (gap_after > 0) begin
     relock_wait_start(relock_verify + 1);
@@ -274,8 +277,9 @@ task automatic relock_inject(bit loss_drop, int gap_after, int lock_bad, int bcn
   end
 
   // Until the output frame of the last crossing has left
-  while (cycle <= relock_cycle(relock_last) + relock_align + WORDS_PER_FRAME + LATENCY_LIMIT +
-         CROSSING_CYCLES)
+  while (cycle <= relock_cycle(
+      relock_last
+  ) + relock_align + WORDS_PER_FRAME + LATENCY_LIMIT + CROSSING_CYCLES)
     @(negedge clk_i);
   relock_done = 1;
 endtask
@@ -295,9 +299,9 @@ endtask
 
 // LANE_STATUS throughout, with a counter every fourth read
 task automatic relock_poll();
-  relock_read_t           read;
-  logic [REG_ADDR_W-1:0]  counters[3];
-  int                     count;
+  relock_read_t                  read;
+  logic         [REG_ADDR_W-1:0] counters[3];
+  int                            count;
   counters = '{LANE_UNLOCKED_OFS, LANE_CRC_OFS, LANE_BCN_OFS};
   count    = 0;
   relock_reads.delete();
@@ -335,7 +339,7 @@ function automatic void relock_check_pins();
   int     index;
   bit     crc_bad;
 
-  bad_seen = 0;
+  bad_seen   = 0;
   first_word = relock_cycle(relock_first - 2) + relock_skew;
   for (longint n = relock_first - 2; n <= relock_last; n++) begin
     words = 0;
@@ -347,7 +351,8 @@ function automatic void relock_check_pins();
       end
     end
     if (relock_lost.exists(n)) begin
-      if (words != 0) fail($sformatf("lane %0d: %0d words of lost crossing %0d", relock_lane, words, n));
+      if (words != 0)
+        fail($sformatf("lane %0d: %0d words of lost crossing %0d", relock_lane, words, n));
       continue;
     end
     if (words != WORDS_PER_FRAME) begin
@@ -361,19 +366,35 @@ function automatic void relock_check_pins();
     end
     if ({frame[0][63:60], frame[1][63:60], frame[2][63:60]} != LINK_MARKER ||
         {frame[3][63:60], frame[4][63:60]} != 8'(timing.hist_bcn[index])) begin
-      fail($sformatf("lane %0d: crossing %0d with a wrong marker or crossing number", relock_lane, n));
+      fail($sformatf("lane %0d: crossing %0d with a wrong marker or crossing number", relock_lane, n
+           ));
     end
     crc_bad = link_crc(frame) !=
         {frame[5][63:60], frame[6][63:60], frame[7][63:60], frame[8][63:60]};
     if (crc_bad != relock_bad.exists(n)) begin
-      fail($sformatf("lane %0d: crossing %0d sent with CRC %s, planned %s", relock_lane, n,
-                     crc_bad ? "wrong" : "right", relock_bad.exists(n) ? "wrong" : "right"));
+      fail($sformatf(
+           "lane %0d: crossing %0d sent with CRC %s, planned %s",
+           relock_lane,
+           n,
+           crc_bad ? "wrong" : "right",
+           relock_bad.exists(
+               n
+           ) ? "wrong" : "right"
+           ));
     end
     if (crc_bad) bad_seen++;
     if (crc_bad && n == relock_verify) begin
-      note($sformatf("lane %0d: pins carry the bad verify frame, crossing %0d, words at %0d to %0d",
-                     relock_lane, n, relock_cycle(n) + relock_skew,
-                     relock_cycle(n) + relock_skew + WORDS_PER_FRAME - 1));
+      note($sformatf(
+           "lane %0d: pins carry the bad verify frame, crossing %0d, words at %0d to %0d",
+           relock_lane,
+           n,
+           relock_cycle(
+               n
+           ) + relock_skew,
+           relock_cycle(
+               n
+           ) + relock_skew + WORDS_PER_FRAME - 1
+           ));
     end
   end
 
@@ -381,13 +402,18 @@ function automatic void relock_check_pins();
   foreach (relock_pin_valid[c]) begin
     if (c < first_word || c > relock_cycle(relock_last) + relock_skew + WORDS_PER_FRAME - 1)
       continue;
-    if ((c - first_word) % CROSSING_CYCLES >= WORDS_PER_FRAME ||
-        relock_lost.exists(relock_first - 2 + (c - first_word) / CROSSING_CYCLES)) begin
+    if ((c - first_word) % CROSSING_CYCLES >= WORDS_PER_FRAME || relock_lost.exists(
+            relock_first - 2 + (c - first_word) / CROSSING_CYCLES
+        )) begin
       fail($sformatf("lane %0d: stray word at cycle %0d", relock_lane, c));
     end
   end
-  note($sformatf("lane %0d: %0d frames with a CRC error at the pins, %0d planned", relock_lane,
-                 bad_seen, relock_bad.size()));
+  note($sformatf(
+       "lane %0d: %0d frames with a CRC error at the pins, %0d planned",
+       relock_lane,
+       bad_seen,
+       relock_bad.size()
+       ));
   if (bad_seen != relock_bad.size()) fail("CRC errors at the pins differ from the plan");
 endfunction
 
@@ -413,13 +439,25 @@ function automatic void relock_check_plan();
     if (relock_change_state[i] == LANE_HUNT) hunt_phases++;
   end
   if (verify_phases != 2 || hunt_phases != 2 || relock_change_state[$] != LANE_LOCKED) begin
-    fail($sformatf("lane %0d: predicted %0d HUNT and %0d VERIFY entries, ending in %s",
-                   relock_lane, hunt_phases, verify_phases,
-                   relock_state_name(relock_change_state[$])));
+    fail($sformatf(
+         "lane %0d: predicted %0d HUNT and %0d VERIFY entries, ending in %s",
+         relock_lane,
+         hunt_phases,
+         verify_phases,
+         relock_state_name(
+             relock_change_state[$]
+         )
+         ));
   end
   for (int i = 0; i < relock_change_cycle.size(); i++) begin
-    note($sformatf("lane %0d: %s after the word of cycle %0d", relock_lane,
-                   relock_state_name(relock_change_state[i]), relock_change_cycle[i]));
+    note($sformatf(
+         "lane %0d: %s after the word of cycle %0d",
+         relock_lane,
+         relock_state_name(
+             relock_change_state[i]
+         ),
+         relock_change_cycle[i]
+         ));
   end
 endfunction
 
@@ -464,7 +502,7 @@ function automatic void relock_check_reads();
     if (relock_reads[i].offset == LANE_STATUS_OFS) begin
       allowed = 0;
       for (longint at = relock_reads[i].setup - 1 - RELOCK_SLACK; at <= relock_reads[i].ready; at++)
-        if (relock_state_at(at) == int'(relock_reads[i].value)) allowed = 1;
+      if (relock_state_at(at) == int'(relock_reads[i].value)) allowed = 1;
       if (!allowed) begin
         fail($sformatf(
              "lane %0d LANE_STATUS read in cycles %0d to %0d is %0d, expected %s to %s",
@@ -472,8 +510,12 @@ function automatic void relock_check_reads();
              relock_reads[i].setup,
              relock_reads[i].ready,
              relock_reads[i].value,
-             relock_state_name(relock_state_at(relock_reads[i].setup - 1 - RELOCK_SLACK)),
-             relock_state_name(relock_state_at(relock_reads[i].ready))
+             relock_state_name(
+                 relock_state_at(relock_reads[i].setup - 1 - RELOCK_SLACK)
+             ),
+             relock_state_name(
+                 relock_state_at(relock_reads[i].ready)
+             )
              ));
       end
     end else begin
@@ -481,9 +523,16 @@ function automatic void relock_check_reads();
       low    = relock_counted(status, relock_reads[i].setup, 0);
       high   = relock_counted(status, relock_reads[i].ready, 1);
       if (relock_reads[i].value < low || relock_reads[i].value > high) begin
-        fail($sformatf("lane %0d counter %02x read in cycles %0d to %0d is %0d, expected %0d to %0d",
-                       relock_lane, relock_reads[i].offset, relock_reads[i].setup,
-                       relock_reads[i].ready, relock_reads[i].value, low, high));
+        fail($sformatf(
+             "lane %0d counter %02x read in cycles %0d to %0d is %0d, expected %0d to %0d",
+             relock_lane,
+             relock_reads[i].offset,
+             relock_reads[i].setup,
+             relock_reads[i].ready,
+             relock_reads[i].value,
+             low,
+             high
+             ));
       end
     end
   end
@@ -499,42 +548,62 @@ function automatic void relock_check_reads();
           relock_reads[r].ready < phase_end)
         found++;
     end
-    note($sformatf("lane %0d: %s from cycle %0d to %0d, %0d LANE_STATUS reads inside it",
-                   relock_lane, relock_state_name(relock_change_state[i]), phase_start, phase_end,
-                   found));
+    note($sformatf(
+         "lane %0d: %s from cycle %0d to %0d, %0d LANE_STATUS reads inside it",
+         relock_lane,
+         relock_state_name(
+             relock_change_state[i]
+         ),
+         phase_start,
+         phase_end,
+         found
+         ));
     if (phase_end - phase_start >= RELOCK_PINNED && found == 0) begin
-      fail($sformatf("lane %0d: no LANE_STATUS read inside the %s span of cycles %0d to %0d",
-                     relock_lane, relock_state_name(relock_change_state[i]), phase_start,
-                     phase_end));
+      fail($sformatf(
+           "lane %0d: no LANE_STATUS read inside the %s span of cycles %0d to %0d",
+           relock_lane,
+           relock_state_name(
+               relock_change_state[i]
+           ),
+           phase_start,
+           phase_end
+           ));
     end
   end
 endfunction
 
 // Failed-lane bit of every output frame of the episode
 function automatic void relock_check_frames();
-  int         index;
-  int         found;
-  bit         failed;
-  lane_mask_t mask;
-  logic [63:0] mask_words;
+  int                index;
+  int                found;
+  bit                failed;
+  lane_mask_t        mask;
+  logic       [63:0] mask_words;
   foreach (relock_status[n]) begin
     index = int'(n % SEQ_COUNT);
     found = 0;
     foreach (gt.recent[f]) begin
       if (gt.recent[f].data_bcn == timing.hist_bcn[index] &&
           gt.recent[f].data_orbit == timing.hist_orbit[index]) begin
-        mask_words = {gt.recent[f].words[2*WORDS_PER_FRAME+5][31:0],
-                      gt.recent[f].words[2*WORDS_PER_FRAME+4][63:32]};
-        mask       = mask_words[NUM_LANES-1:0];
-        failed     = mask[relock_lane];
+        mask_words = {
+          gt.recent[f].words[2*WORDS_PER_FRAME+5][31:0],
+          gt.recent[f].words[2*WORDS_PER_FRAME+4][63:32]
+        };
+        mask = mask_words[NUM_LANES-1:0];
+        failed = mask[relock_lane];
         found++;
       end
     end
     if (found != 1) begin
       fail($sformatf("%0d output frames for crossing %0d", found, n));
     end else if (failed != (relock_status[n] != STATUS_GOOD)) begin
-      fail($sformatf("lane %0d %s in the frame of crossing %0d, status %0d expected", relock_lane,
-                     failed ? "failed" : "not failed", n, relock_status[n]));
+      fail($sformatf(
+           "lane %0d %s in the frame of crossing %0d, status %0d expected",
+           relock_lane,
+           failed ? "failed" : "not failed",
+           n,
+           relock_status[n]
+           ));
     end
   end
 endfunction
@@ -556,8 +625,12 @@ task automatic relock_check_counters();
   note($sformatf(
        "lane %0d: counters CRC %0d, crossing-number %0d, unlocked %0d (%0d without the fall-back)",
        relock_lane,
-       relock_counted(STATUS_CRC, cycle, 1),
-       relock_counted(STATUS_BCN, cycle, 1),
+       relock_counted(
+           STATUS_CRC, cycle, 1
+       ),
+       relock_counted(
+           STATUS_BCN, cycle, 1
+       ),
        unlocked,
        no_fallback
        ));
@@ -574,8 +647,13 @@ task automatic relock_episode(int lane, bit loss_drop, int verify_frame, int gap
   relock_done         = 0;
   relock_first_cycle  = 0;
   reg_expect(lane_reg(lane, LANE_STATUS_OFS), 32'(LANE_LOCKED));
-  note($sformatf("lane %0d at skew %0d: bad verify frame %0d of %0d", lane, relock_skew,
-                 verify_frame, RELOCK_LOCK_GOOD - 1));
+  note($sformatf(
+       "lane %0d at skew %0d: bad verify frame %0d of %0d",
+       lane,
+       relock_skew,
+       verify_frame,
+       RELOCK_LOCK_GOOD - 1
+       ));
   fork
     relock_inject(loss_drop, gap_after, LOCK_BAD_RESET, BCN_ERR_LIMIT_RESET);
     relock_monitor();
@@ -659,8 +737,12 @@ task automatic relock_copy();
   first = timing.crossings;
   wait_crossings(10);
   reg_write(LOCK_GOOD_ADDR, COPY_LOCK_GOOD);
-  note($sformatf("LOCK_GOOD %0d written after the boundary of crossing %0d, copy at crossing %0d",
-                 COPY_LOCK_GOOD, first, first + timing.orbit_length));
+  note($sformatf(
+       "LOCK_GOOD %0d written after the boundary of crossing %0d, copy at crossing %0d",
+       COPY_LOCK_GOOD,
+       first,
+       first + timing.orbit_length
+       ));
   relock_fault(COPY_LANE_OLD, first + COPY_FAULT_OLD);
   relock_fault(COPY_LANE_EITHER, first + COPY_FAULT_EITHER);
   relock_fault(COPY_LANE_NEW, first + COPY_FAULT_NEW);
@@ -670,8 +752,8 @@ task automatic relock_copy();
   reg_expect(lane_reg(COPY_LANE_NEW, LANE_STATUS_OFS), 32'(LANE_VERIFY));
   reg_expect(lane_reg(COPY_LANE_OLD, LANE_STATUS_OFS), 32'(LANE_LOCKED));
   reg_read(lane_reg(COPY_LANE_EITHER, LANE_STATUS_OFS), value);
-  note($sformatf("lane %0d reads %s after the copy", COPY_LANE_EITHER,
-                 relock_state_name(int'(value))));
+  note($sformatf(
+       "lane %0d reads %s after the copy", COPY_LANE_EITHER, relock_state_name(int'(value))));
   if (!(value inside {LANE_VERIFY, LANE_LOCKED}))
     fail($sformatf("lane %0d reads state %0d after the copy", COPY_LANE_EITHER, value));
 
@@ -684,8 +766,13 @@ task automatic relock_copy();
   reg_read(lane_reg(COPY_LANE_EITHER, LANE_UNLOCKED_OFS), value);
   note($sformatf("lane %0d counted %0d unlocked crossings", COPY_LANE_EITHER, value));
   if (!(int'(value) inside {unlocked_old, unlocked_new}))
-    fail($sformatf("lane %0d counted %0d unlocked crossings, expected %0d or %0d",
-                   COPY_LANE_EITHER, value, unlocked_old, unlocked_new));
+    fail($sformatf(
+         "lane %0d counted %0d unlocked crossings, expected %0d or %0d",
+         COPY_LANE_EITHER,
+         value,
+         unlocked_old,
+         unlocked_new
+         ));
 
   // A bad frame counts as a CRC error only if the drop is not yet seen at its read
   foreach (phy.crc_faults[lane]) begin
