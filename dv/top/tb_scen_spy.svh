@@ -10,7 +10,7 @@ int prdata_checked = 0;
 function automatic bit spy_test_cycles(string name, output longint cycles);
   case (name)
     "spy_default", "playback_default": cycles = 400000;
-    "playback_reset": cycles = 200000;
+    "playback_reset": cycles = 400000;
     "spy_overwrite", "spy_crc_lane", "spy_marker_lane", "spy_arming": cycles = 100000;
     "prdata": cycles = 60000;
     default: begin
