@@ -107,45 +107,48 @@ All 35 blocks are laid out with every net routed, no DRC violation and
 positive setup and hold slack at both corners, each by `make pnr-<block>` from
 the commit named in the layout document. The inputs of every block's layout
 (its RTL as the flow elaborates it, constraints and settings) are those of the
-release commit (layout document, section 4.3).
+current tree (layout document, section 4.3). The constraints bound every path
+between `pclk_i` and `clk_i` to one core period, and in the laid-out
+`dbk_ctrl` the register bridge crossings take at most 171.3 ps at WC, against
+8,334 ps that the bridge allows (layout document, section 4.4).
 
-| Block (small build) | Cells | Setup WC / BC | Hold WC / BC | Make target |
-|---|---|---|---|---|
-| `dbk_tower_cal_layer` (one layer of one tower slot) | 670 | 1658.6 / 1962.0 ps | 38.9 / 36.8 ps | `make pnr-dbk_tower_cal_layer` |
-| `dbk_sorter`, jet instance | 626 | 1646.9 / 1966.8 ps | 79.1 / 51.7 ps | `make pnr-dbk_sorter_jet` |
-| `dbk_sorter`, cluster instance | 6,858 | 870.6 / 1623.8 ps | 42.3 / 31.2 ps | `make pnr-dbk_sorter_eg` |
-| `dbk_tower_cal_port` (request and response of the calibration table) | 1,458 | 1715.2 / 1998.7 ps | 68.4 / 35.8 ps | `make pnr-dbk_tower_cal_port` |
-| `dbk_tower_cal_ctrl` (calibration control pipeline) | 1,110 | 1925.6 / 2091.2 ps | 37.5 / 27.0 ps | `make pnr-dbk_tower_cal_ctrl` |
-| `dbk_link_select` (link or playback select) | 2,612 | 1001.1 / 1384.6 ps | 135.0 / 102.4 ps | `make pnr-dbk_link_select` |
-| `dbk_link_rx_regs` (link registers) | 2,491 | 1721.7 / 1996.2 ps | 70.7 / 36.7 ps | `make pnr-dbk_link_rx_regs` |
-| `dbk_jet_seed_flag` (jet seed flags) | 4,907 | 1829.8 / 2043.8 ps | 65.8 / 57.5 ps | `make pnr-dbk_jet_seed_flag` |
-| `dbk_jet_tile` (jet tile select) | 1,344 | 1892.2 / 2061.3 ps | 72.5 / 60.5 ps | `make pnr-dbk_jet_tile` |
-| `dbk_jet_cand` (pile-up subtraction and jet candidates) | 643 | 1585.9 / 1629.0 ps | 60.9 / 56.0 ps | `make pnr-dbk_jet_cand` |
-| `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 55.9 / 30.1 ps | `make pnr-dbk_jet_batch` |
-| `dbk_spy` (with its four RAM macros) | 9,196 | 1169.1 / 1668.3 ps | 44.6 / 8.6 ps | `make pnr-dbk_spy` |
-| `dbk_esums` | 25,670 | 1280.1 / 1783.7 ps | 26.2 / 26.3 ps | `make pnr-dbk_esums` |
-| `dbk_top_glue` (accept register and register-bus mux) | 594 | 1460.8 / 1575.3 ps | 37.4 / 43.5 ps | `make pnr-dbk_top_glue` |
-| `dbk_jet_sum` (jet window sums) | 33,237 | 896.0 / 1603.6 ps | 76.3 / 52.0 ps | `make pnr-dbk_jet_sum` |
-| `dbk_pileup` | 19,999 | 1301.9 / 1792.5 ps | 59.3 / 27.1 ps | `make pnr-dbk_pileup` |
-| `dbk_egamma_window` (line buffer and window of the e/gamma finder) | 17,905 | 1541.4 / 1603.0 ps | 38.2 / 39.1 ps | `make pnr-dbk_egamma_window` |
-| `dbk_tower_stream` | 17,011 | 1241.6 / 1707.6 ps | 72.0 / 46.1 ps | `make pnr-dbk_tower_stream` |
-| `dbk_out_fmt` (output frame formatter) | 10,505 | 1607.4 / 1954.1 ps | 48.2 / 19.7 ps | `make pnr-dbk_out_fmt` |
-| `dbk_egamma_cut` (e/gamma hadronic veto, isolation and candidates) | 10,807 | 964.6 / 1630.0 ps | 31.8 / 25.5 ps | `make pnr-dbk_egamma_cut` |
-| `dbk_egamma_row` (e/gamma quantities of one array row) | 6,786 | 1097.4 / 1703.8 ps | 99.6 / 49.7 ps | `make pnr-dbk_egamma_row` |
-| `dbk_readout` (latency buffer, derandomizer and readout, with its 15 RAM macros) | 29,883 | 1204.6 / 1696.1 ps | 35.4 / 17.1 ps | `make pnr-dbk_readout` |
-| `dbk_ctrl` (timing, run states, APB bridge and register bus) | 4,101 | 1290.4 / 1798.6 ps | 36.3 / 28.7 ps | `make pnr-dbk_ctrl` |
-| `dbk_lane_rx` (one lane receiver with its register-file macro) | 4,009 | 1477.4 / 1866.8 ps | 56.0 / 16.3 ps | `make pnr-dbk_lane_rx` |
-| `dbk_tower_cal_assemble` (assembly buffer and stream register of a lane) | 3,590 | 1576.0 / 1920.6 ps | 90.7 / 43.3 ps | `make pnr-dbk_tower_cal_assemble` |
-| `dbk_tower_cal_select` (capture, table select and layer slices of a lane) | 6,297 | 1487.9 / 1887.3 ps | 27.9 / 28.1 ps | `make pnr-dbk_tower_cal_select` |
-| `dbk_egamma_tile` (e/gamma tile seed select and cluster energy) | 5,687 | 1070.9 / 1684.5 ps | 39.8 / 42.3 ps | `make pnr-dbk_egamma_tile` |
-| `dbk_link_align` (crossing tags, read decision and aligned output) | 3,814 | 1465.5 / 1873.8 ps | 43.4 / 29.5 ps | `make pnr-dbk_link_align` |
-| `dbk_jet_seed_vmax` (vertical maximum filter of the jet seed) | 15,092 | 1177.5 / 1745.5 ps | 85.3 / 38.0 ps | `make pnr-dbk_jet_seed_vmax` |
-| `dbk_jet_seed_hmax` (horizontal maximum filter and seed eligibility) | 15,487 | 1003.5 / 1673.9 ps | 51.9 / 49.4 ps | `make pnr-dbk_jet_seed_hmax` |
-| `dbk_jet_seed_frame` (3x3 seed sums and their row frame) | 24,231 | 1209.1 / 1745.3 ps | 54.4 / 21.0 ps | `make pnr-dbk_jet_seed_frame` |
-| `dbk_egamma_maxima` (local maxima of the e/gamma finder) | 3,611 | 1627.2 / 1941.7 ps | 44.5 / 45.7 ps | `make pnr-dbk_egamma_maxima` |
-| `dbk_egamma_sums` (cluster, hadronic and ring sums of the e/gamma finder) | 18,053 | 1127.0 / 1712.5 ps | 52.5 / 46.2 ps | `make pnr-dbk_egamma_sums` |
-| `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,448 | 548.7 / 1084.9 ps | 42.3 / 18.0 ps | `make pnr-dbk_tower_cal_bank` |
-| `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | `make pnr-dbk_jet_feed` |
+| Block (small build) | Cells | Setup WC / BC | Hold WC / BC | Commit | Make target |
+|---|---|---|---|---|---|
+| `dbk_tower_cal_layer` (one layer of one tower slot) | 670 | 1658.6 / 1962.0 ps | 38.9 / 36.8 ps | e827963 | `make pnr-dbk_tower_cal_layer` |
+| `dbk_sorter`, jet instance | 626 | 1646.9 / 1966.8 ps | 79.1 / 51.7 ps | e827963 | `make pnr-dbk_sorter_jet` |
+| `dbk_sorter`, cluster instance | 6,858 | 870.6 / 1623.8 ps | 42.3 / 31.2 ps | f23b300 | `make pnr-dbk_sorter_eg` |
+| `dbk_tower_cal_port` (request and response of the calibration table) | 1,458 | 1715.2 / 1998.7 ps | 68.4 / 35.8 ps | 8f6f071 | `make pnr-dbk_tower_cal_port` |
+| `dbk_tower_cal_ctrl` (calibration control pipeline) | 1,110 | 1925.6 / 2091.2 ps | 37.5 / 27.0 ps | 94108d0 | `make pnr-dbk_tower_cal_ctrl` |
+| `dbk_link_select` (link or playback select) | 2,612 | 1001.1 / 1384.6 ps | 135.0 / 102.4 ps | 3dbef01 | `make pnr-dbk_link_select` |
+| `dbk_link_rx_regs` (link registers) | 2,491 | 1721.7 / 1996.2 ps | 70.7 / 36.7 ps | f974ce8 | `make pnr-dbk_link_rx_regs` |
+| `dbk_jet_seed_flag` (jet seed flags) | 4,907 | 1829.8 / 2043.8 ps | 65.8 / 57.5 ps | 94108d0 | `make pnr-dbk_jet_seed_flag` |
+| `dbk_jet_tile` (jet tile select) | 1,344 | 1892.2 / 2061.3 ps | 72.5 / 60.5 ps | f974ce8 | `make pnr-dbk_jet_tile` |
+| `dbk_jet_cand` (pile-up subtraction and jet candidates) | 643 | 1585.9 / 1629.0 ps | 60.9 / 56.0 ps | 8f6f071 | `make pnr-dbk_jet_cand` |
+| `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 55.9 / 30.1 ps | f974ce8 | `make pnr-dbk_jet_batch` |
+| `dbk_spy` (with its four RAM macros) | 9,196 | 1169.1 / 1668.3 ps | 44.6 / 8.6 ps | 9bc27d8 | `make pnr-dbk_spy` |
+| `dbk_esums` | 25,670 | 1280.1 / 1783.7 ps | 26.2 / 26.3 ps | 2d65313 | `make pnr-dbk_esums` |
+| `dbk_top_glue` (accept register and register-bus mux) | 594 | 1460.8 / 1575.3 ps | 37.4 / 43.5 ps | 2d65313 | `make pnr-dbk_top_glue` |
+| `dbk_jet_sum` (jet window sums) | 33,237 | 896.0 / 1603.6 ps | 76.3 / 52.0 ps | 2d65313 | `make pnr-dbk_jet_sum` |
+| `dbk_pileup` | 19,999 | 1301.9 / 1792.5 ps | 59.3 / 27.1 ps | 2d65313 | `make pnr-dbk_pileup` |
+| `dbk_egamma_window` (line buffer and window of the e/gamma finder) | 17,905 | 1541.4 / 1603.0 ps | 38.2 / 39.1 ps | f03b0d3 | `make pnr-dbk_egamma_window` |
+| `dbk_tower_stream` | 17,011 | 1241.6 / 1707.6 ps | 72.0 / 46.1 ps | f03b0d3 | `make pnr-dbk_tower_stream` |
+| `dbk_out_fmt` (output frame formatter) | 10,505 | 1607.4 / 1954.1 ps | 48.2 / 19.7 ps | 0b23698 | `make pnr-dbk_out_fmt` |
+| `dbk_egamma_cut` (e/gamma hadronic veto, isolation and candidates) | 10,807 | 964.6 / 1630.0 ps | 31.8 / 25.5 ps | 0b23698 | `make pnr-dbk_egamma_cut` |
+| `dbk_egamma_row` (e/gamma quantities of one array row) | 6,786 | 1097.4 / 1703.8 ps | 99.6 / 49.7 ps | 0b23698 | `make pnr-dbk_egamma_row` |
+| `dbk_readout` (latency buffer, derandomizer and readout, with its 15 RAM macros) | 29,883 | 1204.6 / 1696.1 ps | 35.4 / 17.1 ps | 6d3e902 | `make pnr-dbk_readout` |
+| `dbk_ctrl` (timing, run states, APB bridge and register bus) | 4,101 | 1290.4 / 1798.6 ps | 36.3 / 28.7 ps | a0eb303 | `make pnr-dbk_ctrl` |
+| `dbk_lane_rx` (one lane receiver with its register-file macro) | 4,009 | 1477.4 / 1866.8 ps | 56.0 / 16.3 ps | c4572a8 | `make pnr-dbk_lane_rx` |
+| `dbk_tower_cal_assemble` (assembly buffer and stream register of a lane) | 3,590 | 1576.0 / 1920.6 ps | 90.7 / 43.3 ps | c4572a8 | `make pnr-dbk_tower_cal_assemble` |
+| `dbk_tower_cal_select` (capture, table select and layer slices of a lane) | 6,297 | 1487.9 / 1887.3 ps | 27.9 / 28.1 ps | c4572a8 | `make pnr-dbk_tower_cal_select` |
+| `dbk_egamma_tile` (e/gamma tile seed select and cluster energy) | 5,687 | 1070.9 / 1684.5 ps | 39.8 / 42.3 ps | c4572a8 | `make pnr-dbk_egamma_tile` |
+| `dbk_link_align` (crossing tags, read decision and aligned output) | 3,814 | 1465.5 / 1873.8 ps | 43.4 / 29.5 ps | c4572a8 | `make pnr-dbk_link_align` |
+| `dbk_jet_seed_vmax` (vertical maximum filter of the jet seed) | 15,092 | 1177.5 / 1745.5 ps | 85.3 / 38.0 ps | c4572a8 | `make pnr-dbk_jet_seed_vmax` |
+| `dbk_jet_seed_hmax` (horizontal maximum filter and seed eligibility) | 15,487 | 1003.5 / 1673.9 ps | 51.9 / 49.4 ps | c4572a8 | `make pnr-dbk_jet_seed_hmax` |
+| `dbk_jet_seed_frame` (3x3 seed sums and their row frame) | 24,231 | 1209.1 / 1745.3 ps | 54.4 / 21.0 ps | c4572a8 | `make pnr-dbk_jet_seed_frame` |
+| `dbk_egamma_maxima` (local maxima of the e/gamma finder) | 3,611 | 1627.2 / 1941.7 ps | 44.5 / 45.7 ps | c5b91a1 | `make pnr-dbk_egamma_maxima` |
+| `dbk_egamma_sums` (cluster, hadronic and ring sums of the e/gamma finder) | 18,053 | 1127.0 / 1712.5 ps | 52.5 / 46.2 ps | c5b91a1 | `make pnr-dbk_egamma_sums` |
+| `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,448 | 548.7 / 1084.9 ps | 42.3 / 18.0 ps | c5b91a1 | `make pnr-dbk_tower_cal_bank` |
+| `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | 945e236 | `make pnr-dbk_jet_feed` |
 
 The synthesized small-build netlist of commit 52e94ec, with its 390 clock
 gates, started from X in Icarus, left reset with every control output known
@@ -157,35 +160,29 @@ The routed `dbk_ctrl` netlist passed the control unit test (`make gate-ctrl`,
 
 ## Release
 
-Release 1.0 is the RTL and layout configuration of commit 945e236. The last
-layout ran from that commit, and synthesis and the gate-level checks from
-commit 52e94ec, whose RTL is the same. The later commits change tests, the
-file list of `make gate-ctrl` and documents only. Every block of `make pnr` is
-laid out at the small build with every net routed, no DRC violation and
-positive setup and hold slack at WC and BC (the table above). Each layout ran as `make pnr-<block>` with `make
-pnr-summary` of that block, from a commit whose layout inputs for the block are
-those of the release (first known issue). The synthesized small-build netlist
-passes `make gate-reset` and `make gate-top`, and the default build is
-synthesized and timed by `make synth`. The known issues list no data
-corruption, hang or missing feature.
+No release is named yet. Every block of `make pnr` has a clean layout of the
+current RTL and constraints (the table above), and the synthesis, gate-level,
+mutant and CI figures of this page were measured on the current RTL. But each
+layout ran as `make pnr-<block>` from the commit in its row, and `make pnr`
+with `make pnr-summary` has not run as one command on one commit (first known
+issue). Release 1.0 is named with its commit when that run passes.
 
 ## Known issues
 
-- The 35 layouts of `make pnr` were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the release commit (layout document, section 4.3). `make pnr` as one command in one build folder was not run, because the layouts add up to 19.9 hours of run time at two to four threads (the table of the layout document), and the build folders of earlier runs did not survive. The layouts need up to 14.8 GB (`dbk_readout`, which runs alone).
+- `make pnr` has not run as one command in one build folder. The 35 layouts were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the current tree (layout document, section 4.3). Together they take 19.9 hours at two to four threads (the table of the layout document), and with the memory limits of the layout document no more than three run at once and the four largest run alone, which needs about eight hours of a machine given to the layouts. The layouts need up to 14.8 GB (`dbk_readout`).
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the worst hold slack of the laid-out lane receiver is +16.3 ps at BC.
 - The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Rows 2, 7, 9, 11, 12, 32, 42, 45, 47, 55, 59, 61, 62, 72 to 74, 78 to 80 and 82 are first stopped by an assertion of the design. Each was run once with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
-- The request and response fields that cross between `pclk_i` and `clk_i` are held stable until their toggle is synchronized. The constraints declare the two clocks asynchronous and put no bound on those paths (such as `set_max_delay -datapath_only`), so layout does not limit their delay, and it was not measured in the laid-out `dbk_ctrl`.
-- Some design assertions restate the logic beside them or a static bound and cannot fire without an edit to that logic (in `dbk_tower_cal_layer`, `dbk_tower_cal_select`, `dbk_jet_cand`, `dbk_jet_seed_frame`, `dbk_pileup` and three in `dbk_readout`), and `seeds_apart_a` checks the jet seed spacing inside one group of four rows only. The unit and top-level tests check those paths against their references.
+- The X checks of the design assertions (`DBK_ASSERT_KNOWN`) cannot fire in Verilator, which simulates two states, so they only act in a four-state simulator. Some rewritten assertions are partial: `copy_reads_window_a` of the readout compares a 9-bit crossing number with a 512-row buffer and cannot see a row left from 512 crossings earlier, `density_is_row_mean_a` of the pile-up estimator allows an error that grows with the row sum and would not see a small error in one reciprocal entry, and the simulation copies of the calibration and jet seed frame pipelines take their depths as constants. The unit and top-level tests check those paths against their references.
 - `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). Its lane 1 locks under the old value before the copy, so `top-relock_lower_counts` judges each lane on its own. It lowers LOCK_GOOD while four lanes hold counts of 10, 8, 5 and 2, and a lane that took the new value one copy late would fail alone. At seeds 1 to 12 the lanes lock on good frames 11, 9, 6 and 5, which shows the rule above, at and below the new value. Because the specification lets each lane switch on any frame of its window, a lane that took the new value early but locked later inside the window cannot be told from one that switched later. `top-phase_move_run` spaces its eight moves 66 crossings apart, and the reference model requires at least 50 compared frames, an orbit boundary and a frame with HT above 0 after each cut, and the same after each change in `top-align_latency_change`, which lowers and raises ALIGN_LATENCY in IDLE while crossings flow. `top-align_latency_counters` checks the lane counters exactly in the testbench. At an ALIGN_LATENCY or LANE_ENABLE copy the reference model compares every crossing in flight (phase 0 from 100 cycles before to 9 after the copy) read at the old or the new value, requires a raise to read old then new values with no gap and a lower to leave at most one crossing without a frame, and tries that crossing as read at the old value or not read. It makes this choice crossing by crossing, so a mix of old and new lane enables, or of lane states, that no single history has is accepted, and the lane counters are lenient on those few crossings. `top-align_faults` and `top-align_playback` put CRC errors, a lost and relocked lane, a disabled lane and playback on the crossings around each copy (seeds 1 to 4), with copies at one orbit position only. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
 - The reference model keeps each spy memory across captures and window writes and compares every read-back word whose value the specification gives. Input spy words of a lane that is disabled, unlocked or without a complete frame of the expected crossing are undefined and not compared. The specification does not say what a core reset leaves in the spy memory, so rows not written since the last core reset are not compared either. `make top-<test>` prints the count of words not compared with each reason. At seeds 1 and 2 the only such word in the six spy and playback tests of the small build is one output spy word in `top-playback`. After a spy is armed again before its stop is seen, the model compares none of that spy's words until the next capture.
 - When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error or a CRC error are compared as received. Playback across a core reset, a capture over rows written by APB, a CRC-error or marker-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. The testbench checks PRDATA in `top-prdata` and `top-playback_reset`, and the reference model checks it on every completed write and every refused read of every top-level test.
 - The specification gives no delay from an APB write to its register, so `top-orbit_length_phase` accepts any crossing start inside the transfer as the first with the new ORBIT_LENGTH and cannot tell a change that acts one crossing late. `unit-ctrl` checks the exact crossing with the change landing at every cycle of a crossing. The corner test reads its lane counters hundreds of crossings after the last lane episode for the same reason.
-- Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24). `make test` runs the `small` test on each and four more tests on them: lane faults at ALIGN_LATENCY copies and relock at core height 8, the Ex and Ey clamps and a spy triggered by a lane failure at core height 12. The other tests of the sweep document (section 3) were run on them by hand at seed 1 and are not in CI. The `lanes` and `corners` tests drive lanes and tower positions of the default build and cannot run at these sizes, so no lane slip and no tower corner runs on a swept build, and the swept models have no halo tower collector. `playback_reset` on the 8 x 20 build ends on the testbench's cycle watchdog (200,000 cycles) while it writes the input spy rows again after the core reset, with no mismatch before that point. The limit was set for the small build and is most likely too short for 17 lanes, and the run is counted as a failure. The `accuracy` test sends crossings until 10,000 of them, with a margin, have unclamped Ex and Ey by the testbench's own sums, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 486 crossings, it compares 10,309 crossings with float64 and passes (98.2 % of the allowance). The 8 x 20, 12 x 12 and 8 x 28 builds were not run again with this scenario.
+- Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24). `make test` runs the `small` test on each and four more tests on them: lane faults at ALIGN_LATENCY copies and relock at core height 8, the Ex and Ey clamps and a spy triggered by a lane failure at core height 12. The other tests of the sweep document (section 3) were run on them by hand at seed 1 and are not in CI. The `lanes` and `corners` tests drive lanes and tower positions of the default build and cannot run at these sizes, so no lane slip and no tower corner runs on a swept build, and the swept models have no halo tower collector. The `accuracy` test sends crossings until 10,000 of them, with a margin, have unclamped Ex and Ey by the testbench's own sums, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 486 crossings, it compares 10,309 crossings with float64 and passes (98.2 % of the allowance). The 8 x 20, 12 x 12 and 8 x 28 builds were not run again with this scenario.
 - The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation, and no assertion would notice a lost one. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
