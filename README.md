@@ -86,8 +86,8 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit 52e94ec on a clean clone with an empty HOME: on two cores (`taskset -c 0,1`, `JOBS=2`, with synthesis and gate-level checks on the other six cores) passed in 50.5 minutes with 84.8 minutes of processor time and a peak of 4.3 GB (model builds 22.9 minutes, 67 tests in 5.5 minutes, then coverage, proofs and mutants). `.ci/run` of commit 8b28a48, which adds the four sweep builds at core heights 8 and 12, two top-level tests and the clock-gate checks, passed on a clean clone with an empty HOME in 19.9 minutes on eight cores (`JOBS=8`, model builds 12.5 minutes, 73 tests in 2.7 minutes, the bridge proof 19.1 minutes beside them, peak 3.9 GB). It was not timed on two cores, where the four sweep models add about five minutes of one-core build | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
-`syn/README.rst`. Both builds were synthesized at commit 52e94ec, whose RTL is
-that of the layouts. `make synth` passes when setup slack is at least 556 ps at the
+`syn/README.rst`. Both builds were synthesized at commit 52e94ec and again at
+commit 034de3c, whose elaborated design is the same, with the same figures. `make synth` passes when setup slack is at least 556 ps at the
 slow corner, a fifth of the period left for wires, and positive at the fast
 corner. Hold slack is only reported there, because hold is closed after clock
 tree synthesis and signed off in `make pnr`.
