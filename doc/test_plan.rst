@@ -782,16 +782,16 @@ builds (``unit-egamma``, ``unit-egamma_small``, ``unit-jet`` and
 ==========
 
 The figures below were measured in one run of ``.ci/run`` on a clean clone of
-commit 8b28a48 with ``SEED=1``, with the make target named in the first column.
+commit a2de151 with ``SEED=1``, with the make target named in the first column.
 
 .. table:: Measured results
 
    ===================  ==================================================================
    Target               Result
    ===================  ==================================================================
-   make test            73 passed, 0 failed, no known failure
-   make coverage        97.0 % of RTL lines (2,405 of 2,480), 97.6 % of branches (764 of
-                        783), 61 of 61 cover points hit
+   make test            77 passed, 0 failed, no known failure
+   make coverage        97.2 % of RTL lines (2,592 of 2,667), 97.7 % of branches (822 of
+                        841), 61 of 61 cover points hit
    ===================  ==================================================================
 
 The results of the three timing tests are given in section 6, and those of
