@@ -84,7 +84,7 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Four more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps and a spy triggered by a lane failure). Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
 | Coverage, at least 90% of RTL lines and branches | 97.2% of lines and 97.7% of branches; all 61 cover points of the test plan hit | `make coverage` |
 | Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, row 10 waived as equivalent. The whole table, 80 rows with at least three in every unit, ran at commit 0fd0b4d in 15.8 minutes with five jobs: 70 killed, 9 proved equivalent, row 10 waived, none surviving. Run again with the design assertions emptied in every copy, the testbenches' own checks killed the same 70 rows (the proof of row 5 did not build in that mode, mutant document, section 4) | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit a2de151 on a clean clone with an empty HOME and nothing else running: on eight cores (`JOBS=8`) passed in 21.4 minutes (model builds 14.0 minutes, 77 tests in 2.9 minutes, the bridge proof 20.3 minutes beside them, peak 3.9 GB). On two cores (`taskset -c 0,1`, `JOBS=2`) the same run built its models in 29.8 minutes and ran the 77 tests in 6.7 minutes, and it had not finished its proofs and mutants when this table was written, so its total time is not given here | `.ci/run` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit a2de151 on a clean clone with an empty HOME and nothing else running: on eight cores (`JOBS=8`) passed in 21.4 minutes (model builds 14.0 minutes, 77 tests in 2.9 minutes, the bridge proof 20.3 minutes beside them, peak 3.9 GB). On two cores (`taskset -c 0,1`, `JOBS=2`) it passed in 64.1 minutes with 110.0 minutes of processor time and a peak of 3.7 GB (model builds 29.8 minutes, 77 tests in 6.7 minutes, then coverage, proofs and mutants) | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 `syn/README.rst`. Both builds were synthesized at commit 52e94ec and again at
