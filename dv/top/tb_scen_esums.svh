@@ -282,38 +282,44 @@ endfunction
 // ----------------------------------------------------------------------------
 // Expected sums of the arrays held by the PHY model
 // ----------------------------------------------------------------------------
+// Reset calibration: a raw value below 1023 passes unchanged
+function automatic void esums_column_sums(output longint column_sum[CORE_PHI],
+                                          output bit tower_sat);
+  tower_sat = 0;
+  for (int column = 0; column < CORE_PHI; column++) begin
+    column_sum[column] = 0;
+    for (int row = 0; row < CORE_ETA; row++) begin
+      column_sum[column] += longint'(phy.em[HALO+row][HALO+column]) +
+          longint'(phy.had[HALO+row][HALO+column]);
+      if (phy.em[HALO+row][HALO+column] == ET_SAT || phy.had[HALO+row][HALO+column] == ET_SAT)
+        tower_sat = 1;
+    end
+  end
+endfunction
+
 function automatic void esums_record(string name);
   esums_crossing_t entry;
-  longint          column_sum;
+  longint          column_sum [CORE_PHI];
   longint          sx;
   longint          sy;
   longint          positive_x;
   longint          negative_x;
   longint          positive_y;
   longint          negative_y;
-  int              value;
   sx         = 0;
   sy         = 0;
   positive_x = 0;
   negative_x = 0;
   positive_y = 0;
   negative_y = 0;
-  entry.tower_sat = 0;
+  esums_column_sums(column_sum, entry.tower_sat);
   for (int column = 0; column < CORE_PHI; column++) begin
-    column_sum = 0;
-    for (int row = 0; row < CORE_ETA; row++) begin
-      // Reset calibration: a raw value below 1023 passes unchanged
-      value = int'(phy.em[HALO+row][HALO+column]) + int'(phy.had[HALO+row][HALO+column]);
-      column_sum += value;
-      if (phy.em[HALO+row][HALO+column] == ET_SAT || phy.had[HALO+row][HALO+column] == ET_SAT)
-        entry.tower_sat = 1;
-    end
-    sx += longint'(esums_cos[column]) * column_sum;
-    sy += longint'(esums_sin[column]) * column_sum;
-    if (esums_cos[column] > 0) positive_x += longint'(esums_cos[column]) * column_sum;
-    else negative_x += longint'(esums_cos[column]) * column_sum;
-    if (esums_sin[column] > 0) positive_y += longint'(esums_sin[column]) * column_sum;
-    else negative_y += longint'(esums_sin[column]) * column_sum;
+    sx += longint'(esums_cos[column]) * column_sum[column];
+    sy += longint'(esums_sin[column]) * column_sum[column];
+    if (esums_cos[column] > 0) positive_x += longint'(esums_cos[column]) * column_sum[column];
+    else negative_x += longint'(esums_cos[column]) * column_sum[column];
+    if (esums_sin[column] > 0) positive_y += longint'(esums_sin[column]) * column_sum[column];
+    else negative_y += longint'(esums_sin[column]) * column_sum[column];
   end
   entry.name       = name;
   entry.data_bcn   = timing.data_bcn;

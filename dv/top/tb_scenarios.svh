@@ -110,10 +110,6 @@ endfunction
 // ----------------------------------------------------------------------------
 // Configuration
 // ----------------------------------------------------------------------------
-// COS and SIN as written, kept for the sums of the accuracy scenario
-int accuracy_cos[CORE_PHI];
-int accuracy_sin[CORE_PHI];
-
 task automatic write_trig(bit random_values);
   real angle;
   int  cos_value;
@@ -127,8 +123,8 @@ task automatic write_trig(bit random_values);
       cos_value = $rtoi($floor(2047.0 * $cos(angle) + 0.5));
       sin_value = $rtoi($floor(2047.0 * $sin(angle) + 0.5));
     end
-    accuracy_cos[column] = cos_value;
-    accuracy_sin[column] = sin_value;
+    esums_cos[column] = cos_value;
+    esums_sin[column] = sin_value;
     reg_write(TRIG_BASE + REG_ADDR_W'(8 * column), 32'(cos_value));
     reg_write(TRIG_BASE + REG_ADDR_W'(8 * column + 4), 32'(sin_value));
   end
@@ -653,21 +649,17 @@ localparam int ACCURACY_CROSSINGS = 10000;
 localparam int ACCURACY_MARGIN = 20;
 localparam int ACCURACY_LIMIT = 30000;
 
-// Reset calibration passes the raw values, as in the esums scenarios
 function automatic bit accuracy_unclamped();
-  longint column_sum;
+  longint column_sum[CORE_PHI];
+  bit     tower_sat;
   longint sx;
   longint sy;
+  esums_column_sums(column_sum, tower_sat);
   sx = 0;
   sy = 0;
   for (int column = 0; column < CORE_PHI; column++) begin
-    column_sum = 0;
-    for (int row = 0; row < CORE_ETA; row++) begin
-      column_sum += longint'(phy.em[HALO+row][HALO+column]) +
-          longint'(phy.had[HALO+row][HALO+column]);
-    end
-    sx += longint'(accuracy_cos[column]) * column_sum;
-    sy += longint'(accuracy_sin[column]) * column_sum;
+    sx += longint'(esums_cos[column]) * column_sum[column];
+    sy += longint'(esums_sin[column]) * column_sum[column];
   end
   return esums_in_range(sx >>> TRIG_SHIFT) && esums_in_range(sy >>> TRIG_SHIFT);
 endfunction
