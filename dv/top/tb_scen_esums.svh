@@ -28,8 +28,6 @@ typedef struct {
   bit     tower_sat;
 } esums_crossing_t;
 
-int              esums_cos             [CORE_PHI];
-int              esums_sin             [CORE_PHI];
 esums_crossing_t esums_sent            [$];
 
 // Crossings per class, from the testbench computation of the sums

@@ -110,6 +110,10 @@ endfunction
 // ----------------------------------------------------------------------------
 // Configuration
 // ----------------------------------------------------------------------------
+// COS and SIN table as written by write_trig, one entry per core column
+int esums_cos[CORE_PHI];
+int esums_sin[CORE_PHI];
+
 task automatic write_trig(bit random_values);
   real angle;
   int  cos_value;
