@@ -449,6 +449,8 @@ def sby_verdict(result, folder):
         return "proved equivalent"
     if status[:1] == ["FAIL"]:
         return "proof failed"
+    if status[:1] == ["ERROR"]:
+        return "proof error"
     return "proof undecided"
 
 
@@ -463,7 +465,11 @@ def prove_miter(row, proof, work, folder, env):
                   (work / row["file"]).read_text(), count=1, flags=re.M)
     (folder / "gate.sv").write_text(gate)
     sources += [folder / "gate.sv", PROOF_DIR / proof["miter"]]
-    headers = [path for include in includes for path in sorted(Path(include).glob("*.svh"))]
+
+    # Headers come from the copy, because the mutated module may use the
+    # emptied assertion macros that only the copy's header defines
+    headers = [path for include in includes
+               for path in sorted((work / Path(include).relative_to(ROOT)).glob("*.svh"))]
     (folder / "mutant.sby").write_text(
         f"[options]\nmode prove\ndepth {proof.get('depth', PROOF_DEPTH)}\n\n"
         "[engines]\nsmtbmc bitwuzla\n\n"
