@@ -6,7 +6,7 @@
 
 draw      adds rows to the table (lines drawn with shuf, fault from a fixed list)
 run       applies each row whose unit has joined to a copy and runs its check
-          (--drawn for the drawn rows only, as in CI)
+          (--drawn for the drawn rows only, as in CI, --list to list them only)
 prove     runs the equivalence proof of one proved row
 relocate  moves rows whose text has moved and drops rows whose line is gone
 """
@@ -645,6 +645,17 @@ def run(args):
         print(f"{len(waivers)} waived mutants, at most {MAX_WAIVERS} allowed")
         return 1
 
+    # Listing only: no copy is made and nothing is built
+    if args.list:
+        gone = 0
+        for row in active:
+            index, message = locate(row)
+            gone += index is None
+            note = f" ({message})" if message else ""
+            print(f"mutant {row['id']:>3} {row['unit']:<12} {row['test']:<18} "
+                  f"{row['file']}:{row['line']}{note}")
+        return 1 if gone else 0
+
     # A property check must hold on the design before it can kill a mutant
     failed = 0
     for name in sorted({row["test"].removeprefix("check-") for row in active
@@ -698,6 +709,9 @@ def main():
                             action="store_false",
                             help="build each copy with the assertion macros of its RTL "
                                  "emptied, to see whether the test's own checks catch a fault")
+    run_parser.add_argument("--list", action="store_true",
+                            help="list the rows that would run and check that their lines "
+                                 "still stand, without building anything")
     run_parser.add_argument("ids", nargs="*")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("ids", nargs="+")
