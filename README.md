@@ -83,7 +83,7 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Four more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps and a spy triggered by a lane failure). Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
 | Coverage, at least 90% of RTL lines and branches | 97.2% of lines and 97.7% of branches; all 61 cover points of the test plan hit | `make coverage` |
-| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, row 10 waived as equivalent. The whole table, 80 rows with at least three in every unit, ran at commit 0fd0b4d in 15.8 minutes with five jobs: 70 killed, 9 proved equivalent, row 10 waived, none surviving. Run again with the design assertions emptied in every copy, the testbenches' own checks killed the same 70 rows (the proof of row 5 did not build in that mode, mutant document, section 4) | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
+| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, row 10 waived as equivalent. The whole table, 80 rows with at least three in every unit, ran at commit 0fd0b4d in 15.8 minutes with five jobs: 70 killed, 9 proved equivalent, row 10 waived, none surviving. Run again with the design assertions emptied in every copy, the testbenches' own checks killed the same 70 rows, and the equivalence proof of row 5 holds in that mode too (mutant document, section 4) | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
 | CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit a2de151 on a clean clone with an empty HOME and nothing else running: on eight cores (`JOBS=8`) passed in 21.4 minutes (model builds 14.0 minutes, 77 tests in 2.9 minutes, the bridge proof 20.3 minutes beside them, peak 3.9 GB). On two cores (`taskset -c 0,1`, `JOBS=2`) it passed in 64.1 minutes with 110.0 minutes of processor time and a peak of 3.7 GB (model builds 29.8 minutes, 77 tests in 6.7 minutes, then coverage, proofs and mutants) | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
@@ -175,7 +175,7 @@ issue). Release 1.0 is named with its commit when that run passes.
 - The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
-- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design. Every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy that the first run killed. That mode cannot build the row-5 miter, whose proof was decided in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
+- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design. Every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy that the first run killed. The row-5 miter reads the emptied assertion header of its copy in that mode and proves the row equivalent as in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
 - The X checks of the design assertions (`DBK_ASSERT_KNOWN`) cannot fire in Verilator, which simulates two states, so they only act in a four-state simulator. Some rewritten assertions are partial: `copy_reads_window_a` of the readout compares a 9-bit crossing number with a 512-row buffer and cannot see a row left from 512 crossings earlier, `density_is_row_mean_a` of the pile-up estimator allows an error that grows with the row sum and would not see a small error in one reciprocal entry, and the simulation copies of the calibration and jet seed frame pipelines take their depths as constants. The unit and top-level tests check those paths against their references.
 - `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). Its lane 1 locks under the old value before the copy, so `top-relock_lower_counts` judges each lane on its own. It lowers LOCK_GOOD while four lanes hold counts of 10, 8, 5 and 2, and a lane that took the new value one copy late would fail alone. At seeds 1 to 12 the lanes lock on good frames 11, 9, 6 and 5, which shows the rule above, at and below the new value. Because the specification lets each lane switch on any frame of its window, a lane that took the new value early but locked later inside the window cannot be told from one that switched later. `top-phase_move_run` spaces its eight moves 66 crossings apart, and the reference model requires at least 50 compared frames, an orbit boundary and a frame with HT above 0 after each cut, and the same after each change in `top-align_latency_change`, which lowers and raises ALIGN_LATENCY in IDLE while crossings flow. `top-align_latency_counters` checks the lane counters exactly in the testbench. At an ALIGN_LATENCY or LANE_ENABLE copy the reference model compares every crossing in flight (phase 0 from 100 cycles before to 9 after the copy) read at the old or the new value, requires a raise to read old then new values with no gap and a lower to leave at most one crossing without a frame, and tries that crossing as read at the old value or not read. It makes this choice crossing by crossing, so a mix of old and new lane enables, or of lane states, that no single history has is accepted, and the lane counters are lenient on those few crossings. `top-align_faults` and `top-align_playback` put CRC errors, a lost and relocked lane, a disabled lane and playback on the crossings around each copy (seeds 1 to 4), with copies at one orbit position only. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
