@@ -5,6 +5,8 @@
 interface tb_apb_if (
     input logic pclk
 );
+  timeunit 1ps; timeprecision 1ps;
+
   import dbk_pkg::*;
 
   logic                  presetn;

@@ -4,6 +4,8 @@
 
 package tb_pkg;
 
+  timeunit 1ps; timeprecision 1ps;
+
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
 
