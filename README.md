@@ -78,7 +78,7 @@ readout event and record bit by bit with the reference model in `dv/model`.
 | Readout: no lost accept and no busy at 1 in 40 accepts, at most 8 in 128, 3-crossing windows, sink ready half the cycles | 111 accepts in 4,200 crossings, 0 dropped, `busy_o` never asserted | `make top-readout` |
 | Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | Worst case 92% of the allowance (Ey = -12 against -11.008 at ET = 78) | `make top-accuracy` |
 | All other outputs bit-exact to the reference model | Every compared frame, event and record equal | every `top-*` |
-| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame; 7.4 minutes of simulation and 15.6 minutes and 5.4 GB in all with the model check (commit 98bfcd6, whose elaborated design is that of a2de151) | `make top-soak` |
+| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame; 5.9 minutes of simulation and a model check of 3.9 minutes and 5.4 GB (commit d0853b5; the check must start with about 6 GB free) | `make top-soak` |
 | Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
 | Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
 | Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Four more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps and a spy triggered by a lane failure). Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
@@ -88,7 +88,8 @@ readout event and record bit by bit with the reference model in `dv/model`.
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 `syn/README.rst`. Both builds were synthesized at commit 52e94ec and again at
-commit 034de3c, whose elaborated design is the same, with the same figures.
+commit 034de3c, whose elaborated design is the same, with the same figures,
+and the small build once more at commit d0853b5, again with the same figures.
 `make synth` passes when setup slack is at least 556 ps at the slow corner, a fifth of the period left for wires, and positive at the fast
 corner. Hold slack is only reported there, because hold is closed after clock
 tree synthesis and signed off in `make pnr`.
@@ -151,11 +152,15 @@ between `pclk_i` and `clk_i` to one core period, and in the laid-out
 | `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,448 | 548.7 / 1084.9 ps | 42.3 / 18.0 ps | c5b91a1 | `make pnr-dbk_tower_cal_bank` |
 | `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | 945e236 | `make pnr-dbk_jet_feed` |
 
-The synthesized small-build netlist of commit 034de3c, with its 390 clock
-gates, started from X in Icarus, left reset with every control output known
+The synthesized small-build netlist of commit d0853b5 (`make synth-small`,
+585,676 cells, the figures of the table above), with its 390 clock gates,
+started from X in Icarus, left reset with every control output known
 (`make gate-reset`), and it passed the small top-level test against the
-reference model with every frame, readout event and APB transfer equal
-(`make gate-top`, seed 1, zero delay: 528 frames, 10 events, 141 transfers).
+reference model with every frame, readout event and APB transfer equal at
+three seeds (`make gate-top SEED=1`, `2` and `3`, zero delay: 528, 528 and
+592 frames, 10, 17 and 12 events with 30, 51 and 36 records, 141 transfers
+each). The same three runs with a copy of the platform's clock-gate cell model
+given as `GATE_ICG` wrote identical logs.
 The routed `dbk_ctrl` netlist of commit a0eb303 passed the control unit test
 (`make gate-ctrl`, 45,300 checks).
 
@@ -173,7 +178,7 @@ issue). Release 1.0 is named with its commit when that run passes.
 - `make pnr` has not run as one command in one build folder. The 35 layouts were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the current tree (layout document, section 4.3). Together they take 19.9 hours at two to four threads (the table of the layout document), and with the memory limits of the layout document no more than three run at once and the four largest run alone, which needs about eight hours of a machine given to the layouts. The layouts need up to 14.8 GB (`dbk_readout`).
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the worst hold slack of the laid-out lane receiver is +16.3 ps at BC.
 - The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
-- The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build and ran at one seed. The clock-gate cell has a model of its own for the Verilator netlist builds, compared with the platform model outside the make targets only.
+- The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build. The clock-gate cell has a model of its own for the Verilator netlist builds. The platform model was given in its place by hand (`GATE_ICG`, a copy of the one cell) and gave identical logs, but no make target does that.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design. Every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy that the first run killed. The row-5 miter reads the emptied assertion header of its copy in that mode and proves the row equivalent as in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
