@@ -557,6 +557,71 @@ module dbk_esums
                                                               ESUMS_HT_STAGES), clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(sums_valid_known_a, sums_valid_o, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // dbk_jet marks the first batch of each crossing for the sorter only, and
+  // the batches of a crossing come on consecutive cycles. The batch count must
+  // restart with each run, and the k-th run since reset must trail the k-th
+  // crossing of rows by the delay of the run before it whenever both were in
+  // flight together, or HT is paired with the row sums of another crossing.
+  // verilog_format: off
+  localparam int SVA_COUNT_W = 40;
+  localparam int SVA_STAMPS  = 8;
+  localparam int SVA_INDEX_W = $clog2(SVA_STAMPS);
+  // verilog_format: on
+
+  logic                   sva_jet_valid_q;
+  logic                   sva_run_start;
+  logic                   sva_unpaired;
+  logic                   sva_overlap;
+  logic                   sva_run_off;
+  logic [SVA_COUNT_W-1:0] sva_cycle_q;
+  logic [SVA_COUNT_W-1:0] sva_crossings_q;
+  logic [SVA_COUNT_W-1:0] sva_runs_q;
+  logic [SVA_COUNT_W-1:0] sva_run_cycle_q;
+  logic [SVA_COUNT_W-1:0] sva_delay_q;
+  logic [SVA_COUNT_W-1:0] sva_stamp_q     [SVA_STAMPS];
+  logic [SVA_COUNT_W-1:0] sva_stamp;
+
+  assign sva_run_start = jet_valid_i && !sva_jet_valid_q;
+  assign sva_stamp = sva_stamp_q[sva_runs_q[SVA_INDEX_W-1:0]];
+  assign sva_overlap = (sva_runs_q != '0) && (sva_run_cycle_q > sva_stamp);
+
+  assign sva_unpaired = (sva_runs_q >= sva_crossings_q) ||
+      (sva_crossings_q - sva_runs_q > SVA_COUNT_W'(SVA_STAMPS));
+  assign sva_run_off = sva_run_start &&
+      (sva_unpaired || (sva_overlap && (sva_cycle_q - sva_stamp != sva_delay_q)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_jet_valid_q <= 1'b0;
+      sva_cycle_q     <= '0;
+      sva_crossings_q <= '0;
+      sva_runs_q      <= '0;
+      sva_run_cycle_q <= '0;
+      sva_delay_q     <= '0;
+      for (int i = 0; i < SVA_STAMPS; i++) begin
+        sva_stamp_q[i] <= '0;
+      end
+    end else begin
+      sva_jet_valid_q <= jet_valid_i;
+      sva_cycle_q     <= sva_cycle_q + 1'b1;
+      if (rows_valid_i && rows_first_i) begin
+        sva_stamp_q[sva_crossings_q[SVA_INDEX_W-1:0]] <= sva_cycle_q;
+        sva_crossings_q                               <= sva_crossings_q + 1'b1;
+      end
+      if (sva_run_start) begin
+        sva_runs_q      <= sva_runs_q + 1'b1;
+        sva_run_cycle_q <= sva_cycle_q;
+        sva_delay_q     <= sva_cycle_q - sva_stamp;
+      end
+    end
+  end
+`endif
+
+  `DBK_ASSERT(batch_count_restarts_a, jet_valid_i |-> batch_first == !sva_jet_valid_q, clk_i,
+              rst_ni)
+  `DBK_ASSERT(run_follows_crossing_a, !sva_run_off, clk_i, rst_ni)
+
   `DBK_COVER(queue_full_c, queue_full, clk_i, rst_ni)
   `DBK_COVER(queue_two_crossings_c, queue_count >= QUEUE_COUNT_W'(2), clk_i, rst_ni)
   `DBK_COVER(ht_clamped_c, ht_done_q && ht_clamp, clk_i, rst_ni)
