@@ -383,54 +383,94 @@ module dbk_readout
   // --------------------------------------------------------------------------
   // Latency buffer rows and derandomizer slots
   // --------------------------------------------------------------------------
-  // Rows are only checked once written after reset, because the buffer
-  // itself is not reset.
-  logic [ LATENCY_ROWS-1:0] sva_row_written_q;
-  logic [        SEQ_W-1:0] sva_event_seq_q;
-  logic [        SEQ_W-1:0] sva_copy_seq_q;
-  logic [    REC_IDX_W-1:0] sva_copy_rows_q;
-  logic [    REC_IDX_W-1:0] sva_copy_row_q;
-  logic                     sva_copy_last;
-  logic [ DERAND_IDX_W-1:0] sva_fill_slot_q;
-  logic [ DERAND_IDX_W-1:0] sva_drain_slot_q;
-  logic [ DERAND_CNT_W-1:0] sva_filled_q;
-  logic [    REC_IDX_W-1:0] sva_slot_rows_q   [DERAND_SLOTS];
-  logic [    REC_IDX_W-1:0] sva_read_row_q;
-  logic [DERAND_ADDR_W-1:0] sva_fill_row;
-  logic [DERAND_ADDR_W-1:0] sva_drain_row;
+  // Crossings are numbered here without wrap, from the sequence numbers of the
+  // records, so that a row last written 512 crossings before the one asked for
+  // is seen. An accept is placed within 256 crossings of the last record. Only
+  // rows whose latest record is the crossing asked for are checked, because
+  // the buffer itself is not reset and a cut crossing writes no row.
+  localparam int SVA_CROSSING_W = 40;
 
+  logic [SVA_CROSSING_W-1:0] sva_last_crossing_q;
+  logic                      sva_any_record_q;
+  logic [SVA_CROSSING_W-1:0] sva_rec_crossing;
+  logic [SVA_CROSSING_W-1:0] sva_acc_crossing;
+  logic [SVA_CROSSING_W-1:0] sva_row_given_q      [LATENCY_ROWS];
+  logic [SVA_CROSSING_W-1:0] sva_row_stored_q     [LATENCY_ROWS];
+  logic [SVA_CROSSING_W-1:0] sva_read_stored_q;
+  logic [SVA_CROSSING_W-1:0] sva_event_crossing_q;
+  logic [SVA_CROSSING_W-1:0] sva_copy_crossing_q;
+  logic [SVA_CROSSING_W-1:0] sva_copy_given;
+  logic [     REC_IDX_W-1:0] sva_copy_rows_q;
+  logic [     REC_IDX_W-1:0] sva_copy_row_q;
+  logic                      sva_copy_last;
+  logic [  DERAND_IDX_W-1:0] sva_fill_slot_q;
+  logic [  DERAND_IDX_W-1:0] sva_drain_slot_q;
+  logic [  DERAND_CNT_W-1:0] sva_filled_q;
+  logic [     REC_IDX_W-1:0] sva_slot_rows_q      [DERAND_SLOTS];
+  logic [     REC_IDX_W-1:0] sva_read_row_q;
+  logic [ DERAND_ADDR_W-1:0] sva_fill_row;
+  logic [ DERAND_ADDR_W-1:0] sva_drain_row;
+
+  assign sva_rec_crossing = sva_any_record_q
+      ? sva_last_crossing_q + SVA_CROSSING_W'(SEQ_W'(rec_seq_i - sva_last_crossing_q[SEQ_W-1:0]))
+      : SVA_CROSSING_W'(rec_seq_i);
+  assign sva_acc_crossing = sva_last_crossing_q
+      + SVA_CROSSING_W'(signed'(SEQ_W'(acc_seq_i - sva_last_crossing_q[SEQ_W-1:0])));
+  assign sva_copy_given = sva_row_given_q[LB_ADDR_W'(sva_copy_crossing_q)];
   assign sva_copy_last = (sva_copy_row_q + 1'b1 == sva_copy_rows_q);
   assign sva_fill_row  = DERAND_ADDR_W'(sva_fill_slot_q) * DERAND_ADDR_W'(MAX_WINDOW)
       + DERAND_ADDR_W'(sva_copy_row_q);
   assign sva_drain_row = DERAND_ADDR_W'(sva_drain_slot_q) * DERAND_ADDR_W'(MAX_WINDOW)
       + DERAND_ADDR_W'(sva_read_row_q);
 
+  // The stored crossing follows the macro port, so that a write lost or
+  // misplaced on its way into the buffer leaves the row stale
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sva_row_written_q <= '0;
-      sva_event_seq_q   <= '0;
-      sva_copy_seq_q    <= '0;
-      sva_copy_rows_q   <= '0;
-      sva_copy_row_q    <= '0;
-      sva_fill_slot_q   <= '0;
-      sva_drain_slot_q  <= '0;
-      sva_filled_q      <= '0;
-      sva_read_row_q    <= '0;
+      sva_last_crossing_q <= '0;
+      sva_any_record_q    <= 1'b0;
+      sva_read_stored_q   <= '1;
+      for (int row = 0; row < LATENCY_ROWS; row++) begin
+        sva_row_given_q[row]  <= '1;
+        sva_row_stored_q[row] <= '1;
+      end
+    end else begin
+      if (rec_valid_i) begin
+        sva_last_crossing_q                    <= sva_rec_crossing;
+        sva_any_record_q                       <= 1'b1;
+        sva_row_given_q[LB_ADDR_W'(rec_seq_i)] <= sva_rec_crossing;
+      end
+      if (u_latency_buffer.en_i && u_latency_buffer.we_i) begin
+        sva_row_stored_q[u_latency_buffer.addr_i] <= sva_rec_crossing;
+      end
+      if (u_latency_buffer.en_i && !u_latency_buffer.we_i) begin
+        sva_read_stored_q <= sva_row_stored_q[u_latency_buffer.addr_i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_event_crossing_q <= '0;
+      sva_copy_crossing_q  <= '0;
+      sva_copy_rows_q      <= '0;
+      sva_copy_row_q       <= '0;
+      sva_fill_slot_q      <= '0;
+      sva_drain_slot_q     <= '0;
+      sva_filled_q         <= '0;
+      sva_read_row_q       <= '0;
       for (int s = 0; s < DERAND_SLOTS; s++) begin
         sva_slot_rows_q[s] <= '0;
       end
     end else begin
-      if (rec_valid_i) begin
-        sva_row_written_q[rec_seq_i] <= 1'b1;
-      end
-
       if (copy_valid_q) begin
-        sva_copy_seq_q <= sva_copy_seq_q + 1'b1;
-        sva_copy_row_q <= sva_copy_last ? '0 : sva_copy_row_q + 1'b1;
+        sva_copy_crossing_q <= sva_copy_crossing_q + 1'b1;
+        sva_copy_row_q      <= sva_copy_last ? '0 : sva_copy_row_q + 1'b1;
       end
       if (take) begin
-        sva_event_seq_q <= acc_seq_i - l1_latency;
-        sva_copy_seq_q  <= acc_seq_i - l1_latency - SEQ_W'(pre);
+        sva_event_crossing_q <= sva_acc_crossing - SVA_CROSSING_W'(l1_latency);
+        sva_copy_crossing_q  <= sva_acc_crossing - SVA_CROSSING_W'(l1_latency)
+            - SVA_CROSSING_W'(pre);
         sva_copy_rows_q <= REC_IDX_W'(pre) + REC_IDX_W'(post) + 1'b1;
       end
 
@@ -453,10 +493,11 @@ module dbk_readout
   // record is the accepted crossing itself
   `DBK_ASSERT(
       copy_reads_window_a,
-      copy_valid_q && sva_row_written_q[sva_copy_seq_q] |-> lb_rdata[REC_SEQ_LSB+:SEQ_W] == sva_copy_seq_q,
+      copy_valid_q && (sva_copy_given == sva_copy_crossing_q) |-> (sva_read_stored_q == sva_copy_crossing_q) && (lb_rdata[REC_SEQ_LSB+:SEQ_W] == SEQ_W'(sva_copy_crossing_q)),
       clk_i, rst_ni)
   `DBK_ASSERT(copy_header_is_accepted_a,
-              copy_valid_q |-> copy_header_q == (sva_copy_seq_q == sva_event_seq_q), clk_i, rst_ni)
+              copy_valid_q |-> copy_header_q == (sva_copy_crossing_q == sva_event_crossing_q),
+              clk_i, rst_ni)
 
   // Copies fill a free slot in turn, and the serializer reads only the oldest
   // filled slot, within its window
