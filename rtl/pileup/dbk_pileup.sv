@@ -244,13 +244,17 @@ module dbk_pileup
   `DBK_ASSERT_KNOWN(pu_valid_known_a, pu_valid_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Each density is the row mean scaled by 256. The table rounds 65536 / n to
-  // the nearest integer and the product is truncated, so n * rho stays within
-  // sum * n / 512 + n of 256 * sum. The check multiplies to avoid a divider.
+  // Each density is checked exactly, and the reciprocal entry that it used is
+  // checked against round(2^16 / n) by multiplication, to avoid a divider.
+  // No entry of the table is a tie, so (2r - 1) n < 2^17 < (2r + 1) n.
+  localparam longint SVA_DOUBLE_UNIT = longint'(2) << 16;
+
   logic [ROWS_PER_GROUP-1:0][PU_SUM_W-1:0] sva_sum_q;
   logic [ROWS_PER_GROUP-1:0][PU_SUM_W-1:0] sva_sum_d1_q;
   logic [ROWS_PER_GROUP-1:0][ COUNT_W-1:0] sva_count_q;
   logic [ROWS_PER_GROUP-1:0][ COUNT_W-1:0] sva_count_d1_q;
+  logic [ROWS_PER_GROUP-1:0][ RECIP_W-1:0] sva_recip_q;
+  logic                                    sva_recip_off;
   logic                                    sva_density_off;
 
   always_ff @(posedge clk_i) begin
@@ -258,30 +262,32 @@ module dbk_pileup
     sva_sum_d1_q   <= sva_sum_q;
     sva_count_q    <= row_count_q;
     sva_count_d1_q <= sva_count_q;
+    sva_recip_q    <= recip_q;
   end
 
   always_comb begin
+    sva_recip_off   = 1'b0;
     sva_density_off = 1'b0;
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
       longint sum;
       longint count;
+      longint entry;
       longint rho;
-      longint error;
       sum   = longint'(sva_sum_d1_q[r]);
       count = longint'(sva_count_d1_q[r]);
+      entry = longint'(sva_recip_q[r]);
       rho   = longint'(rho_q[FRAME_ROWS-ROWS_PER_GROUP+r]);
-      error = rho * count - 256 * sum;
-      if (error < 0) begin
-        error = -error;
-      end
       if (count == 0) begin
-        sva_density_off |= (rho != 0);
+        sva_recip_off |= (entry != 0);
       end else begin
-        sva_density_off |= (512 * error > sum * count + 512 * count);
+        sva_recip_off |= ((2 * entry - 1) * count >= SVA_DOUBLE_UNIT)
+                      || ((2 * entry + 1) * count <= SVA_DOUBLE_UNIT);
       end
+      sva_density_off |= (rho != ((sum * entry) >> RHO_SHIFT));
     end
   end
 
+  `DBK_ASSERT(recip_entry_rounded_a, !sva_recip_off, clk_i, rst_ni)
   `DBK_ASSERT(density_is_row_mean_a, !sva_density_off, clk_i, rst_ni)
 `endif
 
