@@ -192,14 +192,18 @@ reset, except for the core-reset cause itself.
 4. Top-Level Corner Scenario
 ============================
 
-The scenario ``corners`` (make target ``top-corners``, default build) drives
-the data-path corners of the requirements in one run. During the run the PHY
-model holds directed tower arrays for a few crossings each, in this order:
+The scenario ``corners`` (make target ``top-corners``) drives the data-path
+corners of the requirements in one run. During the run the PHY model holds
+fifteen directed tower arrays for four crossings each, one pattern in each
+array, in the order below. Positions are written for the 16 x 32 core and
+scaled to the core height and width of the build, so the scenario runs on
+every build.
 
 * three plateaus of equal towers (a 5x5 EM block, a 2x2 EM block and a 3x3
   block of both layers), each of which must give exactly one cluster and one jet;
-* EM maxima in the halo row or column next to the core on all four sides, each
-  beside a core tower one count lower, and a hadronic block in the halo;
+* EM maxima in the halo row or column next to the core, one side in each
+  array, each beside a core tower one count lower, and a hadronic block in the
+  halo;
 * four 3x3 blocks of both layers centred in the halo row or column next to the
   core, one on each side, whose centre 3x3 sum beats every other sum of its jet
   window, so the neighbouring chip reports a jet there and this block must not;
@@ -208,7 +212,10 @@ model holds directed tower arrays for a few crossings each, in this order:
 
 Random crossings follow, with a CRC error on LOCK_BAD consecutive frames of
 one lane (loss of lock and relock), single marker, crossing-number and CRC
-errors on three other lanes, and one disabled lane. A slip of three words on a
+errors on three other lanes, and one disabled lane. These six lanes are
+spread over the lanes that carry core towers under the tower map
+(Dubreka-CJT Interface, section 4.2), and a build with fewer such lanes adds
+the other lanes whose 27 slots all hold towers. A slip of three words on a
 lane at the largest skew leaves that lane late, so that every read finds its
 frame half received, until its frames are lost for six crossings and resume
 at the skew before the slip. Two accepts are timed so that their
@@ -222,7 +229,7 @@ episode has ended, because the specification gives no delay from the read of
 a crossing to the counter registers. Three rules of the stimulus make the
 counts exact:
 
-* The crossing-number error of lane 13 flips bit 7 of the crossing number.
+* The crossing-number error of its lane flips bit 7 of the crossing number.
   With an orbit of 64 crossings no read expects that tag, so the frame is
   never delivered and counts one crossing-number error only.
 * The LOCKED receiver of the late lane takes the three inserted words and the

@@ -24,57 +24,78 @@ function automatic void corner_block(int eta0, int phi0, int rows, int columns,
   end
 endfunction
 
-// Equal EM towers for the electron/photon finder and equal 3x3 sums for the
-// jet finder, each of which must give exactly one object
-function automatic void corner_plateaus();
-  corner_clear();
-  corner_block(HALO + 4, HALO + 6, 5, 5, 10'd40, 10'd0);
-  corner_block(HALO + 1, HALO + 20, 2, 2, 10'd300, 10'd0);
-  corner_block(HALO + 10, HALO + 22, 3, 3, 10'd120, 10'd20);
+// Array row and column of a core position given in sixteenths of the core
+// height and thirty-seconds of its width, so that the default build takes the
+// position as written and a smaller core keeps the same layout
+function automatic int corner_row(int row);
+  return HALO + row * CORE_ETA / 16;
 endfunction
 
-// Maxima in the halo next to a smaller core tower, on all four sides
-function automatic void corner_halo();
-  corner_clear();
-  phy.em[HALO-1][HALO+12]     = 10'd900;
-  phy.em[HALO][HALO+12]       = 10'd899;
-  phy.em[ETA-HALO][HALO+20]   = 10'd900;
-  phy.em[ETA-HALO-1][HALO+20] = 10'd899;
-  phy.em[HALO+6][HALO-1]      = 10'd900;
-  phy.em[HALO+6][HALO]        = 10'd899;
-  phy.em[HALO+9][PHI-HALO]    = 10'd900;
-  phy.em[HALO+9][PHI-HALO-1]  = 10'd899;
-  corner_block(HALO - 2, HALO + 26, 3, 3, 10'd0, 10'd400);
-  phy.had[HALO][HALO+27] = 10'd300;
+function automatic int corner_column(int column);
+  return HALO + column * CORE_PHI / 32;
 endfunction
 
-// 3x3 sums peaking in the halo row or column next to the core, one on each
-// side, each more than a jet window away from the others
-function automatic void corner_jet_halo();
-  int centre_eta[4];
-  int centre_phi[4];
-  centre_eta = '{HALO - 1, ETA - HALO, HALO + 5, HALO + 10};
-  centre_phi = '{HALO + 6, HALO + 24, HALO - 1, PHI - HALO};
-  corner_clear();
-  for (int side = 0; side < 4; side++) begin
-    corner_block(centre_eta[side] - 1, centre_phi[side] - 1, 3, 3, 10'd40, 10'd20);
-    phy.em[centre_eta[side]][centre_phi[side]]  = 10'd200;
-    phy.had[centre_eta[side]][centre_phi[side]] = 10'd100;
-  end
+// 3x3 sums of a 3x3 block peaking at its centre
+function automatic void corner_jet_peak(int eta, int phi);
+  corner_block(eta - 1, phi - 1, 3, 3, 10'd40, 10'd20);
+  phy.em[eta][phi]  = 10'd200;
+  phy.had[eta][phi] = 10'd100;
 endfunction
 
-// Saturated front ends in single towers, then in every tower
-function automatic void corner_saturated(bit everywhere);
+// One tower pattern per step, each held alone, so that no pattern reaches
+// into the windows of another on a small core
+localparam int CORNER_STEPS = 15;
+localparam int CORNER_HOLD = 4;
+
+function automatic void corner_pattern(int step);
   corner_clear();
-  if (everywhere) begin
-    corner_block(0, 0, ETA, PHI, '1, '1);
-    return;
-  end
-  phy.em[HALO+5][HALO+16]   = '1;
-  phy.had[HALO+11][HALO+25] = '1;
-  phy.em[HALO+11][HALO+25]  = 10'd200;
-  corner_block(HALO + 13, HALO + 4, 2, 2, 10'd100, 10'd50);
-  phy.em[HALO+14][HALO+5] = '1;
+  case (step)
+    // Equal EM towers for the electron/photon finder and equal 3x3 sums for
+    // the jet finder, each of which must give exactly one object
+    0: corner_block(corner_row(4), corner_column(6), 5, 5, 10'd40, 10'd0);
+    1: corner_block(corner_row(1), corner_column(20), 2, 2, 10'd300, 10'd0);
+    2: corner_block(corner_row(10), corner_column(22), 3, 3, 10'd120, 10'd20);
+
+    // EM maxima in the halo next to a smaller core tower, one side at a time
+    3: begin
+      phy.em[HALO-1][corner_column(12)] = 10'd900;
+      phy.em[HALO][corner_column(12)]   = 10'd899;
+    end
+    4: begin
+      phy.em[ETA-HALO][corner_column(20)]   = 10'd900;
+      phy.em[ETA-HALO-1][corner_column(20)] = 10'd899;
+    end
+    5: begin
+      phy.em[corner_row(6)][HALO-1] = 10'd900;
+      phy.em[corner_row(6)][HALO]   = 10'd899;
+    end
+    6: begin
+      phy.em[corner_row(9)][PHI-HALO]   = 10'd900;
+      phy.em[corner_row(9)][PHI-HALO-1] = 10'd899;
+    end
+    7: begin
+      corner_block(HALO - 2, corner_column(26), 3, 3, 10'd0, 10'd400);
+      phy.had[HALO][corner_column(26)+1] = 10'd300;
+    end
+
+    // 3x3 sums peaking in the halo row or column next to the core
+    8:  corner_jet_peak(HALO - 1, corner_column(6));
+    9:  corner_jet_peak(ETA - HALO, corner_column(24));
+    10: corner_jet_peak(corner_row(5), HALO - 1);
+    11: corner_jet_peak(corner_row(10), PHI - HALO);
+
+    // Saturated front ends in single towers, then in every tower
+    12: begin
+      phy.em[corner_row(5)][corner_column(16)]   = '1;
+      phy.had[corner_row(11)][corner_column(25)] = '1;
+      phy.em[corner_row(11)][corner_column(25)]  = 10'd200;
+    end
+    13: begin
+      corner_block(corner_row(13), corner_column(4), 2, 2, 10'd100, 10'd50);
+      phy.em[corner_row(13)+1][corner_column(4)+1] = '1;
+    end
+    default: corner_block(0, 0, ETA, PHI, '1, '1);
+  endcase
 endfunction
 
 // Accept whose readout window crosses the 512-row wrap of the latency buffer
@@ -99,15 +120,15 @@ endtask
 // ----------------------------------------------------------------------------
 // Lane counters
 // ----------------------------------------------------------------------------
-localparam int CORNER_ORBIT     = 64;
-localparam int CORNER_LATE_RUN  = 24;
+localparam int CORNER_ORBIT = 64;
+localparam int CORNER_LATE_RUN = 24;
 localparam int CORNER_LATE_LOSS = 6;
-localparam int CORNER_BCN_BIT   = 7;
+localparam int CORNER_BCN_BIT = 7;
 
 // Link words of one lane at the pins
-bit         corner_pin_valid[longint];
-lane_word_t corner_pin_word [longint];
-longint     corner_pin_from;
+bit corner_pin_valid[longint];
+lane_word_t corner_pin_word[longint];
+longint corner_pin_from;
 
 // Alignment reads of the crossings from the one whose phase-0 cycle is base,
 // in the cycles from `from` up to but excluding `to`
@@ -153,8 +174,7 @@ endtask
 
 // Nine words at the pins from the first valid one at or after `from`, and the
 // cycle of the last (-1 when the record ends first)
-function automatic longint corner_pin_frame(longint from, longint record_end,
-                                            output frame_t frame);
+function automatic longint corner_pin_frame(longint from, longint record_end, output frame_t frame);
   int word;
   frame = '0;
   word  = 0;
@@ -199,8 +219,8 @@ function automatic longint corner_relock(int lane, longint word2, longint record
   for (int count = 0; count < LOCK_GOOD_RESET; count++) begin
     at = corner_pin_frame(at, record_end, frame);
     if (at < 0 || !corner_frame_good(frame)) begin
-      fail($sformatf("lane %0d: frame %0d of the relock after cycle %0d is not good", lane, count,
-                     word2));
+      fail($sformatf(
+           "lane %0d: frame %0d of the relock after cycle %0d is not good", lane, count, word2));
       return -1;
     end
     at++;
@@ -215,8 +235,13 @@ task automatic corner_expect_lane(int lane, int crc, int marker, int bcn, int al
   for (int index = 0; index < 5; index++) begin
     reg_read(lane_reg(lane, LANE_CRC_OFS + REG_ADDR_W'(4 * index)), data);
     if (data != 32'(expected[index])) begin
-      fail($sformatf("lane %0d counter %02x is %0d, expected %0d", lane, LANE_CRC_OFS + 4 * index,
-                     data, expected[index]));
+      fail($sformatf(
+           "lane %0d counter %02x is %0d, expected %0d",
+           lane,
+           LANE_CRC_OFS + 4 * index,
+           data,
+           expected[index]
+           ));
     end
   end
 endtask
@@ -225,49 +250,63 @@ endtask
 // Scenario
 // ----------------------------------------------------------------------------
 task automatic test_corners();
-  int          late_lane;
-  int          relock_lane;
-  int          disabled_lane;
-  int          align_latency;
-  int          relock_skew;
-  int          relock_drop;
-  int          relock_lock;
-  int          relock_crc;
-  int          relock_unlocked;
-  int          late_slip;
-  int          late_skew;
-  int          late_bcn;
-  int          late_align;
-  int          late_unlocked;
-  longint      late_base;
-  longint      late_drop;
-  longint      late_word2;
-  longint      late_lock;
-  longint      loss_base;
-  longint      loss_last;
-  longint      loss_read;
-  longint      loss_drop;
-  longint      loss_resume;
-  longint      loss_lock;
-  longint      at;
-  longint      record_end;
-  frame_t      frame;
+  int     lanes           [$];
+  int     late_lane;
+  int     relock_lane;
+  int     disabled_lane;
+  int     marker_lane;
+  int     bcn_lane;
+  int     crc_lane;
+  int     align_latency;
+  int     relock_skew;
+  int     relock_drop;
+  int     relock_lock;
+  int     relock_crc;
+  int     relock_unlocked;
+  int     late_slip;
+  int     late_skew;
+  int     late_bcn;
+  int     late_align;
+  int     late_unlocked;
+  longint late_base;
+  longint late_drop;
+  longint late_word2;
+  longint late_lock;
+  longint loss_base;
+  longint loss_last;
+  longint loss_read;
+  longint loss_drop;
+  longint loss_resume;
+  longint loss_lock;
+  longint at;
+  longint record_end;
+  frame_t frame;
 
-  late_lane     = 2;
-  relock_lane   = 6;
-  disabled_lane = 9;
+  pick_fault_lanes(6, lanes);
+  if (lanes.size() < 6) return;
+  late_lane     = lanes[0];
+  relock_lane   = lanes[1];
+  disabled_lane = lanes[2];
+  marker_lane   = lanes[3];
+  bcn_lane      = lanes[4];
+  crc_lane      = lanes[5];
   late_slip     = 3;
   relock_skew   = 16;
-  if (CORE_ETA < 16 || CORE_PHI < 32) begin
-    fail("corners scenario needs the default build");
-    return;
-  end
+  note($sformatf(
+       "late lane %0d, relock lane %0d, lane %0d disabled, marker lane %0d, BCN lane %0d, CRC lane %0d",
+       late_lane,
+       relock_lane,
+       disabled_lane,
+       marker_lane,
+       bcn_lane,
+       crc_lane
+       ));
 
   phy.random_skews();
   phy.skew[late_lane]   = 16;
   phy.skew[relock_lane] = relock_skew;
   reg_write(READOUT_WINDOW_ADDR, 32'h5);
-  reg_write(LANE_ENABLE0_ADDR, ~(32'd1 << disabled_lane));
+  disable_one_lane(disabled_lane);
   write_trig(0);
   start_crossings(CORNER_ORBIT);
   start_run();
@@ -279,35 +318,29 @@ task automatic test_corners();
 
   // Directed tower patterns
   phy.hold_towers           = 1;
-  corner_plateaus();
-  wait_crossings(6);
-  corner_halo();
-  wait_crossings(6);
-  corner_jet_halo();
-  wait_crossings(6);
-  corner_saturated(0);
-  wait_crossings(6);
-  corner_saturated(1);
-  wait_crossings(4);
+  for (int step = 0; step < CORNER_STEPS; step++) begin
+    corner_pattern(step);
+    wait_crossings(CORNER_HOLD);
+  end
   phy.hold_towers = 0;
 
-  // The misframed tag 0xA5 of the late lane and the tag of lane 13 with bit 7
-  // flipped must never be an expected crossing number
+  // The misframed tag 0xA5 of the late lane and the tag of the BCN lane with
+  // bit 7 flipped must never be an expected crossing number
   if (timing.orbit_length > (1 << CORNER_BCN_BIT)) fail("orbit too long for the corner lanes");
 
   // Lane errors of every kind, a CRC failure with relock, a lane made late
-  phy.crc_faults[relock_lane] = LOCK_BAD_RESET;
-  phy.marker_faults[11]       = 1;
-  phy.bcn_fault_bit[13]       = CORNER_BCN_BIT;
-  phy.bcn_faults[13]          = 1;
-  phy.crc_faults[15]          = 1;
-  phy.marker_safe[late_lane]  = LOCK_BAD_RESET;
-  phy.slip_words[late_lane]   = late_slip;
+  phy.crc_faults[relock_lane]    = LOCK_BAD_RESET;
+  phy.marker_faults[marker_lane] = 1;
+  phy.bcn_fault_bit[bcn_lane]    = CORNER_BCN_BIT;
+  phy.bcn_faults[bcn_lane]       = 1;
+  phy.crc_faults[crc_lane]       = 1;
+  phy.marker_safe[late_lane]     = LOCK_BAD_RESET;
+  phy.slip_words[late_lane]      = late_slip;
   while (phy.slip_words[late_lane] != 0) @(posedge clk_i);
   late_skew = phy.skew[late_lane];
   corner_record(late_lane, (LOCK_BAD_RESET + LOCK_GOOD_RESET + 4) * CROSSING_CYCLES + late_skew);
   record_end = cycle;
-  late_base  = phy.slip_crossing[late_lane];
+  late_base = phy.slip_crossing[late_lane];
 
   // Late lane after the slip. The frame before the inserted words is good, and
   // the LOCKED receiver then frames nine words at a time from the first
@@ -329,7 +362,7 @@ task automatic test_corners();
     end
     at++;
   end
-  late_drop = at - 1;
+  late_drop  = at - 1;
 
   // HUNT must find no marker before word 2 of the first frame that starts
   // after the drop, and that frame and the next LOCK_GOOD - 1 relock the lane
@@ -337,15 +370,23 @@ task automatic test_corners();
   while (late_word2 - 2 <= late_drop) late_word2 += CROSSING_CYCLES;
   at = corner_hunt(late_drop, record_end);
   if (at != late_word2) begin
-    fail($sformatf("late lane: first marker after the drop in cycle %0d ends in cycle %0d, not %0d",
-                   late_drop, at, late_word2));
+    fail($sformatf(
+         "late lane: first marker after the drop in cycle %0d ends in cycle %0d, not %0d",
+         late_drop,
+         at,
+         late_word2
+         ));
   end
   late_lock     = corner_relock(late_lane, late_word2, record_end);
   late_bcn      = corner_reads_between(late_base, late_base, late_drop, align_latency);
   late_unlocked = corner_reads_between(late_base, late_drop, late_lock, align_latency);
   if (late_bcn >= BCN_ERR_LIMIT_RESET) fail("late lane drops on crossing-number errors");
-  note($sformatf("late lane: slip at crossing cycle %0d, lock dropped in %0d, relocked in %0d",
-                 late_base, late_drop, late_lock));
+  note($sformatf(
+       "late lane: slip at crossing cycle %0d, lock dropped in %0d, relocked in %0d",
+       late_base,
+       late_drop,
+       late_lock
+       ));
 
   // Late lane back on time. Its frames are lost until BCN_ERR_LIMIT
   // crossing-number errors drop lock, and resume at the skew before the slip.
@@ -369,18 +410,19 @@ task automatic test_corners();
   if (loss_last > loss_read || loss_drop >= loss_resume) fail("late lane: loss too short");
   at = corner_hunt(loss_drop, record_end);
   if (at != loss_resume + 2) begin
-    fail($sformatf("late lane: first marker after the loss ends in cycle %0d, not %0d", at,
-                   loss_resume + 2));
+    fail($sformatf(
+         "late lane: first marker after the loss ends in cycle %0d, not %0d", at, loss_resume + 2));
   end
   loss_lock = corner_relock(late_lane, loss_resume + 2, record_end);
-  late_bcn      += BCN_ERR_LIMIT_RESET;
+  late_bcn += BCN_ERR_LIMIT_RESET;
   late_unlocked += corner_reads_between(late_base, loss_drop, loss_lock, align_latency);
   late_align = 0;
   if (corner_reads_mid_frame(late_skew, align_latency)) begin
     late_align = corner_reads_between(late_base, late_lock, loss_read, align_latency);
   end
-  note($sformatf("late lane: frames lost from crossing cycle %0d, relocked in cycle %0d",
-                 loss_base, loss_lock));
+  note($sformatf(
+       "late lane: frames lost from crossing cycle %0d, relocked in cycle %0d", loss_base, loss_lock
+       ));
   wait_crossings(20);
   check_lanes_locked();
 
@@ -395,8 +437,8 @@ task automatic test_corners();
   // Relocking lane, counted from the crossing of its first bad frame. The
   // read of a crossing sees the words up to phase 0 + ALIGN_LATENCY - 4, and
   // the last word of the final bad frame drops lock.
-  relock_drop = CROSSING_CYCLES * (LOCK_BAD_RESET - 1) + relock_skew + WORDS_PER_FRAME - 1;
-  relock_lock = corner_lock_cycle(relock_drop, relock_skew);
+  relock_drop     = CROSSING_CYCLES * (LOCK_BAD_RESET - 1) + relock_skew + WORDS_PER_FRAME - 1;
+  relock_lock     = corner_lock_cycle(relock_drop, relock_skew);
   relock_crc      = corner_reads_between(0, 0, relock_drop, align_latency);
   relock_unlocked = corner_reads_between(0, relock_drop, relock_lock, align_latency);
 
@@ -404,9 +446,9 @@ task automatic test_corners();
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     if (lane == relock_lane) corner_expect_lane(lane, relock_crc, 0, 0, 0, relock_unlocked);
     else if (lane == late_lane) corner_expect_lane(lane, 0, 0, late_bcn, late_align, late_unlocked);
-    else if (lane == 11) corner_expect_lane(lane, 0, 1, 0, 0, 0);
-    else if (lane == 13) corner_expect_lane(lane, 0, 0, 1, 0, 0);
-    else if (lane == 15) corner_expect_lane(lane, 1, 0, 0, 0, 0);
+    else if (lane == marker_lane) corner_expect_lane(lane, 0, 1, 0, 0, 0);
+    else if (lane == bcn_lane) corner_expect_lane(lane, 0, 0, 1, 0, 0);
+    else if (lane == crc_lane) corner_expect_lane(lane, 1, 0, 0, 0, 0);
     else corner_expect_lane(lane, 0, 0, 0, 0, 0);
   end
   stop_run();

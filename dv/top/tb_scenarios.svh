@@ -354,7 +354,58 @@ task automatic test_smoke();
   if (ro.events != events_before) fail("an accept outside RUNNING produced an event");
 endtask
 
+// ----------------------------------------------------------------------------
+// Lanes for fault scenarios
+// ----------------------------------------------------------------------------
+// Core towers that a lane carries under the tower map
+function automatic int lane_core_towers(int lane);
+  int tower;
+  int eta;
+  int phi;
+  int count;
+  count = 0;
+  for (int slot = 0; slot < TOWERS_PER_LANE; slot++) begin
+    tower = TOWERS_PER_LANE * lane + slot;
+    eta   = tower % ETA;
+    phi   = tower / ETA;
+    if (tower < NUM_TOWERS && eta >= HALO && eta < ETA - HALO && phi >= HALO && phi < PHI - HALO)
+      count++;
+  end
+  return count;
+endfunction
+
+// Distinct lanes whose slots all carry towers, spread over those with core
+// towers and then taken from the others in lane order. A short last lane is
+// never picked, because make_marker_safe changes a tower of word 1.
+function automatic void pick_fault_lanes(int count, output int lanes[$]);
+  int core [$];
+  int other[$];
+  lanes.delete();
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    if (TOWERS_PER_LANE * (lane + 1) > NUM_TOWERS) continue;
+    if (lane_core_towers(lane) > 0) core.push_back(lane);
+    else other.push_back(lane);
+  end
+  if (core.size() >= count) begin
+    for (int k = 0; k < count; k++) lanes.push_back(core[(2*k+1)*core.size()/(2*count)]);
+  end else begin
+    lanes = core;
+    for (int k = 0; k < other.size() && lanes.size() < count; k++) lanes.push_back(other[k]);
+  end
+  if (lanes.size() < count) begin
+    fail($sformatf("%0d fault lanes needed, the build has %0d full lanes", count, lanes.size()));
+  end
+endfunction
+
+task automatic disable_one_lane(int lane);
+  logic [63:0] enable;
+  enable = ~(64'd1 << lane);
+  reg_write(LANE_ENABLE0_ADDR, enable[31:0]);
+  reg_write(LANE_ENABLE1_ADDR, enable[63:32]);
+endtask
+
 task automatic test_lanes();
+  int lanes[$];
   int crc_lane;
   int marker_lane;
   int bcn_lane;
@@ -363,18 +414,25 @@ task automatic test_lanes();
   int slip_lane;
   int disabled_lane;
 
-  // Lane choice needs the default build
-  crc_lane      = 7;
-  marker_lane   = 20;
-  bcn_lane      = 25;
-  relock_lane   = 5;
-  loss_lane     = 9;
-  slip_lane     = 12;
-  disabled_lane = 30;
-  if (NUM_LANES <= disabled_lane) begin
-    fail($sformatf("lanes scenario needs more than %0d lanes", disabled_lane));
-    return;
-  end
+  pick_fault_lanes(7, lanes);
+  if (lanes.size() < 7) return;
+  crc_lane      = lanes[0];
+  marker_lane   = lanes[1];
+  bcn_lane      = lanes[2];
+  relock_lane   = lanes[3];
+  loss_lane     = lanes[4];
+  slip_lane     = lanes[5];
+  disabled_lane = lanes[6];
+  note($sformatf(
+       "CRC lane %0d, marker lane %0d, BCN lane %0d, relock lane %0d, loss lane %0d, slip lane %0d, lane %0d disabled",
+       crc_lane,
+       marker_lane,
+       bcn_lane,
+       relock_lane,
+       loss_lane,
+       slip_lane,
+       disabled_lane
+       ));
 
   phy.random_skews();
   phy.skew[0]           = 0;
@@ -384,7 +442,7 @@ task automatic test_lanes();
   phy.skew[relock_lane] = 16;
   if (phy.skew[slip_lane] > 12) phy.skew[slip_lane] = 12;
   reg_write(ALIGN_LATENCY_ADDR, 32'd32);
-  reg_write(LANE_ENABLE0_ADDR, ~(32'd1 << disabled_lane));
+  disable_one_lane(disabled_lane);
   write_thresholds();
   write_trig(0);
   start_crossings(64);
