@@ -72,14 +72,3 @@ bind dbk_top dbk_cov_ctrl u_cov_ctrl (
     .out_bcn_i      (u_spy.out_last && u_spy.out_cfg_q.on_bcn
                      && (u_spy.out_bcn_q == u_spy.out_cfg_q.bcn))
 );
-
-bind dbk_top dbk_cov_halo u_cov_halo (
-    .clk_i          (clk_i),
-    .rst_ni         (core_rst_n),
-    .rows_valid_i   (u_egamma.rows_valid_i),
-    .rows_group_i   (u_egamma.rows_group_i),
-    .rows_flush_i   (u_egamma.rows_flush_i),
-    .rows_i         (u_egamma.rows_i),
-    .eg_threshold_i (u_egamma.active_cfg.seed_threshold),
-    .jet_threshold_i(u_jet.threshold_active)
-);

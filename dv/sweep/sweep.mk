@@ -11,6 +11,10 @@ SWEEP_DIR    := $(BUILD)/sweep
 # and without coverage, which no report reads.
 SWEEP_OPT    := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
+# The halo tower collector writes towers.log for +tower_log. Its cover
+# properties compile to nothing without --coverage-user.
+SWEEP_TB_FILES := dv/cov/dbk_cov_halo.sv dv/cov/dbk_cov_halo_bind.sv
+
 sweep_defines = $(shell bash -c 'source scripts/builds.sh && build_defines $(1)')
 
 # make test builds these models with the others and runs small on each
@@ -18,7 +22,8 @@ $(foreach build,$(SWEEP_BUILDS),$(eval MODEL_sweep-top-$(build) := $(SWEEP_DIR)/
 
 # Further tests of make test on the swept models, as build:test
 SWEEP_EXTRA_TESTS   := e8p20w7n12:align_faults e12p12w9n16:esums_clamp_small \
-                       e8p28w9n8:relock_verify e12p24w7n13:spy_crc_lane
+                       e8p28w9n8:relock_verify e12p24w7n13:spy_crc_lane \
+                       e12p12w9n16:lanes e12p24w7n13:corners
 SWEEP_EXTRA_TARGETS := $(addprefix sweep-top-,$(subst :,-,$(SWEEP_EXTRA_TESTS)))
 
 .PHONY: sweep sweep-lint sweep-elab sweep-test $(addprefix sweep-,$(SWEEP_BUILDS)) \
@@ -53,13 +58,12 @@ $(SWEEP_DIR)/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
 	$(VERILATOR) $(SIM_FLAGS) $(SWEEP_OPT) -j $(MODEL_JOBS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) \
-	  --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
+	  $(SWEEP_TB_FILES) --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "compile_seconds $$(( $$(date +%s) - start ))" > $(@D)/compile_time.txt
 
-# The swept models are built without dv/cov, so they have no halo tower
-# collector and +tower_log is dropped. Other test arguments of top.mk apply.
-sweep_args = $(filter-out +tower_log,$(TOP_ARGS_$(1)))
+# A test takes the run arguments that top.mk gives it
+sweep_args = $(TOP_ARGS_$(1))
 
 # Arguments: build, test, run folder
 define SWEEP_RUN
