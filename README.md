@@ -188,7 +188,7 @@ issue). Release 1.0 is named with its commit when that run passes.
 - When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error or a CRC error are compared as received. Playback across a core reset, a capture over rows written by APB, a CRC-error or marker-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. The testbench checks PRDATA in `top-prdata` and `top-playback_reset`, and the reference model checks it on every completed write and every refused read of every top-level test.
 - The specification gives no delay from an APB write to its register, so `top-orbit_length_phase` accepts any crossing start inside the transfer as the first with the new ORBIT_LENGTH and cannot tell a change that acts one crossing late. `unit-ctrl` checks the exact crossing with the change landing at every cycle of a crossing. The corner test reads its lane counters hundreds of crossings after the last lane episode for the same reason.
-- Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24). `make test` runs the `small` test on each and four more tests on them: lane faults at ALIGN_LATENCY copies and relock at core height 8, the Ex and Ey clamps and a spy triggered by a lane failure at core height 12. The other tests of the sweep document (section 3) were run on them by hand at seed 1 and are not in CI. The `lanes` and `corners` tests drive lanes and tower positions of the default build and cannot run at these sizes, so no lane slip and no tower corner runs on a swept build, and the swept models have no halo tower collector. The `accuracy` test sends crossings until 10,000 of them, with a margin, have unclamped Ex and Ey by the testbench's own sums, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 486 crossings, it compares 10,309 crossings with float64 and passes (98.2 % of the allowance). The 8 x 20, 12 x 12 and 8 x 28 builds were not run again with this scenario.
+- Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24). `make test` runs the `small` test on each and six more tests on them: lane faults at ALIGN_LATENCY copies and relock at core height 8, the Ex and Ey clamps and a spy triggered by a lane failure at core height 12. The other tests of the sweep document (section 3) were run on them by hand at seed 1 and are not in CI. `make test` also runs `lanes` at 12 x 12 and `corners` at 12 x 24, and both passed on all four sizes at seed 1 (sweep document, section 3.3). The `accuracy` test sends crossings until 10,000 of them, with a margin, have unclamped Ex and Ey by the testbench's own sums, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 486 crossings, it compares 10,309 crossings with float64 and passes (98.2 % of the allowance). The 8 x 20, 12 x 12 and 8 x 28 builds were not run again with this scenario.
 - The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation, and no assertion would notice a lost one. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
