@@ -299,7 +299,7 @@ endtask
 // ----------------------------------------------------------------------------
 // Spy capture, one trigger source at a time
 // ----------------------------------------------------------------------------
-// Input spy words of lanes other than lane 0 are read back in the playback test.
+// Each capture reads a share of the input spy lanes, all of them over the four.
 task automatic test_spy();
   logic [31:0] trigger_bcn;
   phy.random_skews();
@@ -317,7 +317,7 @@ task automatic test_spy();
   wait_crossings(40);
   reg_write(SPY_CONTROL_ADDR, (32'(1) << SPY_IN_TRIGGER_BIT) | (32'(1) << SPY_OUT_TRIGGER_BIT));
   wait_spy_stopped(1, 1, 60);
-  read_in_spy(0);
+  read_in_spy_share(4);
   read_out_spy(1);
   reg_write(OUT_SPY_BASE + 20'h24, 32'hA5A5_0F0F);
   reg_read(OUT_SPY_BASE + 20'h24, trigger_bcn);
@@ -329,7 +329,7 @@ task automatic test_spy();
   wait_crossings(40);
   timing.accept_request = 1;
   wait_spy_stopped(1, 1, 60);
-  read_in_spy(0);
+  read_in_spy_share(4);
   read_out_spy(0);
   drain_readout();
 
@@ -338,14 +338,14 @@ task automatic test_spy();
   wait_crossings(40);
   phy.crc_faults[NUM_LANES/2] = 1;
   wait_spy_stopped(1, 1, 60);
-  read_in_spy(0);
+  read_in_spy_share(4);
   read_out_spy(0);
 
   // BCN trigger, a crossing number well ahead
   trigger_bcn = 32'((timing.data_bcn + 50) % timing.orbit_length);
   arm_spies((trigger_bcn << 16) | 32'h0000_0034, (trigger_bcn << 16) | 32'h0000_00A4);
   wait_spy_stopped(1, 1, 120);
-  read_in_spy(0);
+  read_in_spy_share(4);
   read_out_spy(0);
 
   // Trigger commands to stopped spies change nothing

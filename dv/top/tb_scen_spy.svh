@@ -117,6 +117,58 @@ task automatic read_in_spy_lanes(int lanes[$]);
   end
 endtask
 
+// ----------------------------------------------------------------------------
+// Input spy lanes in turn
+// ----------------------------------------------------------------------------
+// Each capture reads both halves of a share of the enabled lanes, starting at a
+// lane chosen by the seed, so a test with that many captures reads every lane.
+int share_first = -1;
+int share_captures = 0;
+bit share_seen[NUM_LANES];
+longint share_words = 0;
+
+function automatic bit lane_enabled(int lane);
+  logic [63:0] enables;
+  enables = {regs.current(LANE_ENABLE1_ADDR), regs.current(LANE_ENABLE0_ADDR)};
+  return enables[lane];
+endfunction
+
+task automatic read_in_spy_share(int captures);
+  int enabled[$];
+  int lanes  [$];
+  int share;
+  int missed [$];
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    if (lane_enabled(lane)) enabled.push_back(lane);
+  end
+  if (enabled.size() == 0) begin
+    fail("input spy read back with every lane disabled");
+    return;
+  end
+  if (share_first < 0) share_first = $urandom_range(enabled.size() - 1, 0);
+  share = (enabled.size() + captures - 1) / captures;
+  for (int i = 0; i < share; i++) begin
+    lanes.push_back(enabled[(share_first+share_captures*share+i)%enabled.size()]);
+  end
+
+  read_in_spy_lanes(lanes);
+  foreach (lanes[i]) share_seen[lanes[i]] = 1;
+  share_words += 2 * IN_SPY_ENTRIES * WORDS_PER_FRAME * lanes.size();
+  share_captures++;
+  note($sformatf("input spy capture %0d: lanes %p read back", share_captures, lanes));
+
+  // Every enabled lane after the last capture
+  if (share_captures != captures) return;
+  foreach (enabled[i]) if (!share_seen[enabled[i]]) missed.push_back(enabled[i]);
+  if (missed.size() > 0) fail($sformatf("input spy lanes %p never read back", missed));
+  note($sformatf(
+       "input spy: %0d words of %0d lanes read back over %0d captures",
+       share_words,
+       enabled.size(),
+       captures
+       ));
+endtask
+
 function automatic frame_t spy_frame(int entry, int lane);
   frame_t frame;
   for (int word = 0; word < WORDS_PER_FRAME; word++) begin
@@ -502,7 +554,7 @@ task automatic test_spy_arming();
   gt.arm();
   timing.accept_request = 1;
   wait_spy_stopped(1, 1, 60);
-  read_in_spy(0);
+  read_in_spy_share(3);
   read_out_spy(0);
   drain_readout();
 
@@ -512,7 +564,7 @@ task automatic test_spy_arming();
   expect_spy_status(32'h0000_0101, 32'h0000_030B, "20 crossings after arming without sources");
   reg_write(SPY_CONTROL_ADDR, (32'(1) << SPY_IN_TRIGGER_BIT) | (32'(1) << SPY_OUT_TRIGGER_BIT));
   wait_spy_stopped(1, 1, 60);
-  read_in_spy(0);
+  read_in_spy_share(3);
   read_out_spy(0);
 
   // Accepts in STOPPING and IDLE trigger neither spy
@@ -529,7 +581,7 @@ task automatic test_spy_arming();
   expect_spy_status(32'h0000_0101, 32'h0000_030B, "after an accept in IDLE");
   reg_write(SPY_CONTROL_ADDR, (32'(1) << SPY_IN_TRIGGER_BIT) | (32'(1) << SPY_OUT_TRIGGER_BIT));
   wait_spy_stopped(1, 1, 60);
-  read_in_spy(0);
+  read_in_spy_share(3);
   read_out_spy(0);
   check_readout_counters(0);
 endtask
