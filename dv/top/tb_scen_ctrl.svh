@@ -16,8 +16,6 @@ function automatic bit ctrl_test_cycles(string name, output longint cycles);
   case (name)
     "ctrl_states": cycles = 40000;
     "ctrl_flywheel": cycles = 40000;
-    "spy": cycles = 200000;
-    "playback": cycles = 200000;
     "ctrl_resets": cycles = 40000;
     default: begin
       cycles = 0;

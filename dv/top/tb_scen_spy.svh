@@ -7,11 +7,32 @@ int prdata_checked = 0;
 // ----------------------------------------------------------------------------
 // Test selection
 // ----------------------------------------------------------------------------
+// Spy window accesses take most of these runs, about 30 clk_i cycles each with
+// the free APB clock and 21 with +pclk_same. The limits allow 48 cycles for
+// every access the test makes, so they grow with the lane count.
+localparam int LIMIT_FIXED_CYCLES = 40000;
+localparam int LIMIT_ACCESS_CYCLES = 48;
+localparam int IN_SPY_ROWS = IN_SPY_ENTRIES * WORDS_PER_FRAME;
+localparam int OUT_SPY_ROWS = OUT_SPY_ENTRIES * WORDS_PER_FRAME;
+
+function automatic longint access_limit(longint spy_accesses);
+  return LIMIT_FIXED_CYCLES + LIMIT_ACCESS_CYCLES * (spy_accesses + 4 * CORE_PHI + 400);
+endfunction
+
+// Input spy words of a test whose captures each read a share of the lanes
+function automatic longint share_total(int captures);
+  return longint'(captures) * ((NUM_LANES + captures - 1) / captures) * 2 * IN_SPY_ROWS;
+endfunction
+
 function automatic bit spy_test_cycles(string name, output longint cycles);
   case (name)
-    "spy_default", "playback_default": cycles = 400000;
-    "playback_reset": cycles = 400000;
-    "spy_overwrite", "spy_crc_lane", "spy_marker_lane", "spy_arming": cycles = 100000;
+    "spy", "spy_default": begin
+      cycles = access_limit(OUT_SPY_ROWS * OUT_SPY_WORDS + 6 * OUT_SPY_ENTRIES + share_total(4));
+    end
+    "playback", "playback_default": cycles = access_limit(IN_SPY_ROWS * (IN_SPY_WORDS + 1));
+    "playback_reset": cycles = access_limit(IN_SPY_ROWS * (2 * IN_SPY_WORDS + 1));
+    "spy_arming": cycles = access_limit(6 * OUT_SPY_ENTRIES + share_total(3));
+    "spy_overwrite", "spy_crc_lane", "spy_marker_lane": cycles = 100000;
     "prdata": cycles = 60000;
     default: begin
       cycles = 0;
