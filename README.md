@@ -182,14 +182,14 @@ issue). Release 1.0 is named with its commit when that run passes.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design. Every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy that the first run killed. The row-5 miter reads the emptied assertion header of its copy in that mode and proves the row equivalent as in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
-- The X checks of the design assertions (`DBK_ASSERT_KNOWN`) cannot fire in Verilator, which simulates two states, so they only act in a four-state simulator. Some rewritten assertions are partial: `copy_reads_window_a` of the readout compares a 9-bit crossing number with a 512-row buffer and cannot see a row left from 512 crossings earlier, `density_is_row_mean_a` of the pile-up estimator allows an error that grows with the row sum and would not see a small error in one reciprocal entry, and the simulation copies of the calibration and jet seed frame pipelines take their depths as constants. The unit and top-level tests check those paths against their references.
+- The X checks of the design assertions (`DBK_ASSERT_KNOWN`) cannot fire in Verilator, which simulates two states, so they only act in a four-state simulator. Some design assertions rest on assumptions of their own. `copy_reads_window_a` of the readout numbers crossings without wrap from the record sequence numbers and assumes that an accept comes within 256 crossings of the last record. `density_is_row_mean_a` and `recip_entry_rounded_a` of the pile-up estimator take the row sum and count from the design's adder tree, so an error in that tree is left to the unit and top-level tests. The batch checks of the energy sums (`batch_count_restarts_a`, `run_follows_crossing_a`) assume that the batches of a crossing come on consecutive cycles, that batch runs are separated by an idle cycle and that the delay from the rows to the jets of a crossing is fixed. The simulation copies of the calibration and jet seed frame pipelines take their depths as constants.
 - `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). Its lane 1 locks under the old value before the copy, so `top-relock_lower_counts` judges each lane on its own. It lowers LOCK_GOOD while four lanes hold counts of 10, 8, 5 and 2, and a lane that took the new value one copy late would fail alone. At seeds 1 to 12 the lanes lock on good frames 11, 9, 6 and 5, which shows the rule above, at and below the new value. Because the specification lets each lane switch on any frame of its window, a lane that took the new value early but locked later inside the window cannot be told from one that switched later. `top-phase_move_run` spaces its eight moves 66 crossings apart, and the reference model requires at least 50 compared frames, an orbit boundary and a frame with HT above 0 after each cut, and the same after each change in `top-align_latency_change`, which lowers and raises ALIGN_LATENCY in IDLE while crossings flow. `top-align_latency_counters` checks the lane counters exactly in the testbench. At an ALIGN_LATENCY or LANE_ENABLE copy the reference model compares every crossing in flight (phase 0 from 100 cycles before to 9 after the copy) read at the old or the new value, requires a raise to read old then new values with no gap and a lower to leave at most one crossing without a frame, and tries that crossing as read at the old value or not read. It makes this choice crossing by crossing, so a mix of old and new lane enables, or of lane states, that no single history has is accepted, and the lane counters are lenient on those few crossings. `top-align_faults` and `top-align_playback` put CRC errors, a lost and relocked lane, a disabled lane and playback on the crossings around each copy (seeds 1 to 4), with copies at one orbit position only. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
 - The reference model keeps each spy memory across captures and window writes and compares every read-back word whose value the specification gives. Input spy words of a lane that is disabled, unlocked or without a complete frame of the expected crossing are undefined and not compared. The specification does not say what a core reset leaves in the spy memory, so rows not written since the last core reset are not compared either. `make top-<test>` prints the count of words not compared with each reason. At seeds 1 and 2 the only such word in the six spy and playback tests of the small build is one output spy word in `top-playback`. After a spy is armed again before its stop is seen, the model compares none of that spy's words until the next capture.
 - When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error or a CRC error are compared as received. Playback across a core reset, a capture over rows written by APB, a CRC-error or marker-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. The testbench checks PRDATA in `top-prdata` and `top-playback_reset`, and the reference model checks it on every completed write and every refused read of every top-level test.
 - The specification gives no delay from an APB write to its register, so `top-orbit_length_phase` accepts any crossing start inside the transfer as the first with the new ORBIT_LENGTH and cannot tell a change that acts one crossing late. `unit-ctrl` checks the exact crossing with the change landing at every cycle of a crossing. The corner test reads its lane counters hundreds of crossings after the last lane episode for the same reason.
 - Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24). `make test` runs the `small` test on each and six more tests on them: lane faults at ALIGN_LATENCY copies and relock at core height 8, the Ex and Ey clamps and a spy triggered by a lane failure at core height 12. The other tests of the sweep document (section 3) were run on them by hand at seed 1 and are not in CI. `make test` also runs `lanes` at 12 x 12 and `corners` at 12 x 24, and both passed on all four sizes at seed 1 (sweep document, section 3.3). The `accuracy` test sends crossings until 10,000 of them, with a margin, have unclamped Ex and Ey by the testbench's own sums, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 486 crossings, it compares 10,309 crossings with float64 and passes (98.2 % of the allowance). The 8 x 20, 12 x 12 and 8 x 28 builds were not run again with this scenario.
-- The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation, and no assertion would notice a lost one. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
+- The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation. In simulation `run_follows_crossing_a` pairs the k-th batch run since reset with the k-th crossing of rows and fires when the delay between them changes, so a lost batch is seen while two crossings are in flight together, but no check acts in the chip. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
 ## Documents
