@@ -4,6 +4,9 @@
 
 class tb_ro_sink;
 
+  // Header field of accepts dropped since the previous event, saturating
+  localparam int DROPPED_MAX = 4095;
+
   tb_timing        timing;
 
   // Ready pattern
@@ -102,7 +105,7 @@ class tb_ro_sink;
       fail($sformatf("event %0d matches no accept", number));
       return;
     end
-    if (skipped != dropped)
+    if ((skipped > DROPPED_MAX ? DROPPED_MAX : skipped) != dropped)
       fail($sformatf("event %0d reports %0d dropped, %0d accepts missing", number, dropped, skipped
            ));
     accept = timing.expected.pop_front();
