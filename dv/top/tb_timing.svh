@@ -23,6 +23,7 @@ class tb_timing;
   // One-shot requests
   bit          marker_request;
   bit          accept_request;
+  bit          ecr_request;
   bit          combo_on_marker;
   int          strobe_glitch_phase             = -1;
   int          strobe_glitch_count             = 1;
@@ -112,6 +113,7 @@ class tb_timing;
     marker_lead        = 0;
     marker_count       = 0;
     accept_request     = 0;
+    ecr_request        = 0;
     combo_on_marker    = 0;
     markers_off        = 0;
     state              = RUN_IDLE;
@@ -298,6 +300,11 @@ class tb_timing;
       end
       if (accept_history.size() < accept_limit && $urandom_range(accept_denominator - 1, 0) == 0)
         l1a = 1;
+    end
+    if (ecr_request) begin
+      ecr         = 1;
+      ecr_request = 0;
+      note("event-counter reset");
     end
     if (ecr) event_count = 0;
     if (l1a) begin
