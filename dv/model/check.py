@@ -848,6 +848,7 @@ class Checker:
                                      f"cycle {arming.high} was not checked")
 
         readout = ReadoutCheck(self.records)
+        self.readout = readout
         readout.run(timeline.epochs, self.logs.ro_words)
         readout.check_status(timeline.epochs, self.logs.apb)
 
@@ -895,7 +896,7 @@ class Checker:
                   f"{readout.optional} with undecided run state taken, "
                   f"{readout.events_compared} events, {readout.records_compared} records compared")
             print(f"derandom   peak {readout.peak} slots held, {readout.status_checked} "
-                  f"RO_STATUS reads checked")
+                  f"RO_STATUS and STATUS reads checked")
             for reason, count in sorted(readout.records_skipped.items()):
                 print(f"  record not compared {count:6d}  {reason}")
             if readout.lost_at_reset or readout.cut_at_reset:

@@ -125,6 +125,7 @@ class CounterCheck:
         low = transfer.setup
         high = transfer.cycle
         if addr == STATUS_ADDR:
+            self.acquired(epoch, transfer)
             self.status(epoch, timeline, transfer)
             return
         if addr in LABELS:
@@ -157,6 +158,21 @@ class CounterCheck:
         if LANE_BASE <= addr < LANE_BASE + LANE_STRIDE * self.build.num_lanes:
             return (addr - LANE_BASE) % LANE_STRIDE in LANE_COUNTER_OFFSET.values()
         return False
+
+    def acquired(self, epoch, transfer):
+        """STATUS [2] from the first strobe and [3] from the first marker of the epoch."""
+        self.checked += 1
+        if transfer.data >> 5:
+            self.fail(transfer, "STATUS [31:5] 0")
+        for bit, first, name in ((2, epoch.first_strobe, "phase"),
+                                 (3, epoch.first_marker, "orbit")):
+            allowed = set()
+            if first is None or transfer.setup < first + SLACK:
+                allowed.add(0)
+            if first is not None and first <= transfer.cycle:
+                allowed.add(1)
+            if transfer.data >> bit & 1 not in allowed:
+                self.fail(transfer, f"{name} acquired " + "/".join(str(v) for v in sorted(allowed)))
 
     def status(self, epoch, timeline, transfer):
         low = transfer.setup

@@ -13,9 +13,10 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from check import Checker
-from config import Build
+from config import DERAND_SLOTS, Build
 from frames import make_link_frame
 from logs import read_run
+from readout import BUSY_FREE_SLOTS
 from timing import Timeline
 
 BUILDS = {
@@ -203,10 +204,17 @@ class Generator:
             checker.run()
         # Read-back of labels and run state at a few cycles, values from the model run
         epoch = checker.timeline.epochs[-1]
+        status_reads = []
         for crossing in epoch.crossings[100::250]:
             cycle = crossing.cycle + 2
+            status = crossing.state
+            status_reads.append(len(self.apb) + 3)
+            if epoch.first_strobe is not None and epoch.first_strobe < cycle - 1:
+                status |= 4
+            if epoch.first_marker is not None and epoch.first_marker < cycle - 1:
+                status |= 8
             for addr, value in ((0x00014, crossing.bcn), (0x00018, crossing.orbit),
-                                (0x0001C, crossing.event_count), (0x00008, crossing.state)):
+                                (0x0001C, crossing.event_count), (0x00008, status)):
                 self.apb.append(f"{cycle} R {addr:05x} {value:08x} 0 0 {cycle - 1}")
         self.put("apb.log", self.apb)
 
@@ -223,6 +231,20 @@ class Generator:
                                     for t0 in sorted(arrays)
                                     if t0 + TOWER_DELAY < checker.logs.end_cycle - 1])
             self.put("meta.txt", meta + ["tower_log=1"])
+
+        # STATUS [4] follows the occupancy of the events just written
+        again = Checker(args.outdir, latency_hint=LATENCY)
+        with contextlib.redirect_stdout(io.StringIO()):
+            again.run()
+        steps = again.readout.occupancy(again.timeline.epochs[-1])
+        for position in status_reads:
+            fields = self.apb[position].split()
+            cycle = int(fields[0])
+            held = ([0] + [h for c, h in steps if c <= cycle - 1])[-1]
+            if DERAND_SLOTS - held < BUSY_FREE_SLOTS:
+                fields[3] = f"{int(fields[3], 16) | 16:08x}"
+                self.apb[position] = " ".join(fields)
+        self.put("apb.log", self.apb)
 
     def events(self, checker):
         lines = []

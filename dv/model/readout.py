@@ -6,6 +6,8 @@ from config import CROSSING_CYCLES, DERAND_SLOTS, RECORD_WORDS, SEQ_MOD
 from frames import record_field
 
 RO_STATUS_ADDR = 0x00100
+STATUS_ADDR = 0x00008
+STATUS_BUSY_BIT = 4
 BUSY_FREE_SLOTS = 4
 
 HEADER_WORDS = 2
@@ -170,7 +172,7 @@ class ReadoutCheck:
             steps = self.occupancy(epoch)
             self.peak = max([self.peak] + [held for _, held in steps])
             reads = [t for t in transfers if not t.write and t.err == "0"
-                     and t.addr & ~3 == RO_STATUS_ADDR
+                     and t.addr & ~3 in (RO_STATUS_ADDR, STATUS_ADDR)
                      and epoch.release <= t.setup and t.cycle < epoch.stop]
             index = 0
             before = 0
@@ -184,6 +186,13 @@ class ReadoutCheck:
                     values.add(steps[ahead][1])
                     ahead += 1
                 self.status_checked += 1
+                if transfer.addr & ~3 == STATUS_ADDR:
+                    busy = transfer.data >> STATUS_BUSY_BIT & 1
+                    allowed = {int(DERAND_SLOTS - v < BUSY_FREE_SLOTS) for v in values}
+                    if busy not in allowed:
+                        self.fail(None, f"apb.log line {transfer.line} STATUS busy",
+                                  "/".join(str(b) for b in sorted(allowed)), f"{transfer.data:08x}")
+                    continue
                 free = transfer.data & 0x1F
                 busy = transfer.data >> 5 & 1
                 if (DERAND_SLOTS - free not in values or transfer.data >> 6

@@ -727,6 +727,26 @@ def bump_drop_count(lines):
     return lines
 
 
+def status_reads(lines):
+    return [i for i, line in enumerate(lines) if line.split()[1:3] == ["R", "00008"]]
+
+
+def flip_status_bit(lines, bit):
+    position = status_reads(lines)[-1]
+    tokens = lines[position].split()
+    tokens[3] = f"{int(tokens[3], 16) ^ 1 << bit:08x}"
+    lines[position] = " ".join(tokens)
+    return lines
+
+
+def flip_status_busy(lines):
+    return flip_status_bit(lines, 4)
+
+
+def clear_status_orbit(lines):
+    return flip_status_bit(lines, 3)
+
+
 def write_line(lines, err):
     return next(i for i, line in enumerate(lines) if line.split()[1:2] == ["W"]
                 and line.split()[5] == err)
@@ -814,7 +834,9 @@ def test_checker():
                   ("ro.log", swap_events, "two events swapped"),
                   ("ro.log", bump_drop_count, "wrong dropped count"),
                   ("apb.log", write_read_data, "PRDATA not 0 on a refused write"),
-                  ("apb.log", drop_write_read_data, "write without PRDATA")]
+                  ("apb.log", drop_write_read_data, "write without PRDATA"),
+                  ("apb.log", flip_status_busy, "STATUS busy bit flipped"),
+                  ("apb.log", clear_status_orbit, "STATUS orbit acquired bit cleared")]
         for name, change, text in faults:
             rundir = os.path.join(work, text.replace(" ", "_"))
             shutil.copytree(base, rundir)

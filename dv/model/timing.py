@@ -104,6 +104,8 @@ class Epoch:
     exclusions: list = field(default_factory=list)
     state_changes: list = field(default_factory=list)
     align_copies: list = field(default_factory=list)
+    first_strobe: int = None
+    first_marker: int = None
 
 
 class Timeline:
@@ -231,6 +233,7 @@ class Timeline:
             return position
 
         cycle = strobes[0]
+        epoch.first_strobe = cycle
         strobe_index = 1
         index = 0
         bcn = 0
@@ -268,6 +271,7 @@ class Timeline:
             if marker:
                 if not orbit_acquired:
                     orbit_acquired = True
+                    epoch.first_marker = cycle
                     bcn = 0
                     boundary = True
                 elif bcn != 0:
