@@ -24,6 +24,8 @@ class tb_timing;
   bit          marker_request;
   bit          accept_request;
   bit          ecr_request;
+  bit [2:0]    off_phase_pulses                = '0;
+  int          off_phase_at                    = 4;
   bit          combo_on_marker;
   int          strobe_glitch_phase             = -1;
   int          strobe_glitch_count             = 1;
@@ -114,6 +116,7 @@ class tb_timing;
     marker_count       = 0;
     accept_request     = 0;
     ecr_request        = 0;
+    off_phase_pulses   = '0;
     combo_on_marker    = 0;
     markers_off        = 0;
     state              = RUN_IDLE;
@@ -181,6 +184,15 @@ class tb_timing;
       if (strobe && dut_phase != 0) off_phase_strobe(next_cycle);
     end
     if (phase_acquired && dut_phase == 0) new_crossing(next_cycle);
+
+    // Marker, accept and event-counter reset outside phase 0, which the DUT must ignore
+    if (phase_acquired && off_phase_pulses != 0 && dut_phase == off_phase_at) begin
+      orbit            = off_phase_pulses[0];
+      l1a              = off_phase_pulses[1];
+      ecr              = off_phase_pulses[2];
+      off_phase_pulses = '0;
+      note($sformatf("orbit %0d, accept %0d, ECR %0d at phase %0d", orbit, l1a, ecr, dut_phase));
+    end
 
     // A delay holds the source phase at 1, so the next strobe comes late
     if (phase_hold > 0) begin
