@@ -454,6 +454,19 @@ column on its own.
                                        on refused reads, in IDLE and RUNNING            ``cp_pslverr_read_only``,
                                                                                         ``cp_pslverr_physics_run``,
                                                                                         ``cp_pslverr_range`` and others
+   ``top-spec_registers``     small    Reset value of every control, status, readout,   Not measured
+                                       spy, physics scalar and lane register and of the
+                                       first and last calibration, COS and SIN words.
+                                       Both ends of every range and the values just
+                                       outside them, ranges applied to the value that
+                                       PSTRB leaves, unused bits, COS and SIN sign
+                                       extension, address bits [1:0], reads of CONTROL
+                                       and SPY_CONTROL, START with STOP and
+                                       CLEAR_COUNTERS with STOP refused as a whole in
+                                       IDLE, writes without strobes refused in RUNNING,
+                                       STATUS [3:2] before the first strobe, between
+                                       the first strobe and the first marker and after
+                                       both
    =========================  =======  ===============================================  =======================================
 
 The cover points in the last column were read from the coverage data of each
@@ -505,6 +518,12 @@ EVENT_COUNT read.
                                    counters are read after each copy.
    ``top-align_playback``          The same changes while the input spy plays 16 captured
                                    crossings, one of them with a CRC error on one lane.
+   ``top-spec_ecr``                Event-counter resets alone in IDLE, RUNNING and STOPPING, with
+                                   an accept in the same crossing, in the crossing after an
+                                   accept, and six at random among random accepts. Orbit marker,
+                                   accept and event-counter reset together at each of phases 1 to
+                                   8, which must change nothing. EVENT_COUNT is read after each
+                                   step, and the second run numbers its events on from the first.
    ==============================  ==============================================================
 
 The tests ``top-phase_move_run``, ``top-align_latency_change``,
@@ -679,6 +698,35 @@ word of its event). RO_STATUS is read throughout, and each read must equal a
 value of that count during the read's APB transfer. The reference model makes
 the same check on every RO_STATUS read. The peaks of the count and of the reads
 are reported.
+
+Two directed tests drive the derandomizer to the edges that the soaks never
+reach. In both, the testbench keeps its own slot count from the rules of the
+specification. An accept of phase-0 cycle c finds a slot when the last words
+taken up to cycle c + 2 leave one free, its slot shows from cycle c + 3, and a
+last word taken in cycle x frees its slot from cycle x + 1. ``busy_o`` must equal
+the busy condition of that count on every cycle of the run, and STATUS [4] and
+RO_STATUS [5] are read while it is set and after it clears. The reference
+model decides every drop with the same rule and compares every event header.
+The tests are listed below.
+
+.. table:: Derandomizer edge tests (small build)
+
+   =====================  =============================================================
+   Make target            Stimulus and checks
+   =====================  =============================================================
+   ``top-spec_busy``      Windows of PRE 2. With all 16 slots held, the sink takes the
+                          last word of the oldest event from 4 cycles before to 4 cycles
+                          after the phase-0 cycle of an accept, which must be taken up to
+                          2 cycles after it and dropped from 3 on, with RO_LOST read after
+                          each. The same with 13 slots held, where ``busy_o`` falls and
+                          rises around each accept. Then 1,440 crossings of accepts at one
+                          in three with the sink ready in 2 to 12% of the cycles, or in
+                          all of them for every third span of 120 crossings.
+   ``top-spec_dropped``   Sink stalled, 16 accepts taken and 4,095 dropped in consecutive
+                          crossings, then the sink released and one more accept, whose
+                          header must report 4,095. The same with 4,100 drops, which the
+                          header must report as 4,095, with RO_LOST read as 8,195.
+   =====================  =============================================================
 
 8. Unit Tests at Other Build Sizes
 ==================================

@@ -774,3 +774,4 @@ endtask
 `include "tb_scen_spy.svh"
 `include "tb_scen_timing_move.svh"
 `include "tb_scen_align_faults.svh"
+`include "tb_scen_spec.svh"

@@ -324,10 +324,17 @@ module tb_top;
       "relock_lower", "relock_lower_counts": max_cycles = 20000;
       "esums_clamp", "esums_clamp_small": max_cycles = 30000;
       default: begin
-        if (!scenario.ctrl_test_cycles(test_name, max_cycles) &&
-            !scenario.spy_test_cycles(test_name, max_cycles) &&
-            !scenario.timing_move_test_cycles(test_name, max_cycles) &&
-            !scenario.align_faults_test_cycles(test_name, max_cycles)) begin
+        if (!scenario.ctrl_test_cycles(
+                test_name, max_cycles
+            ) && !scenario.spy_test_cycles(
+                test_name, max_cycles
+            ) && !scenario.timing_move_test_cycles(
+                test_name, max_cycles
+            ) && !scenario.align_faults_test_cycles(
+                test_name, max_cycles
+            ) && !scenario.spec_test_cycles(
+                test_name, max_cycles
+            )) begin
           fail($sformatf("unknown test %s", test_name));
           max_cycles = 0;
         end
@@ -360,6 +367,7 @@ module tb_top;
         scenario.run_spy_test(test_name, handled);
         if (!handled) scenario.run_timing_move_test(test_name, handled);
         if (!handled) scenario.run_align_faults_test(test_name, handled);
+        if (!handled) scenario.run_spec_test(test_name, handled);
         if (!handled) scenario.run_ctrl_test(test_name);
       end
     endcase

@@ -18,6 +18,7 @@ TOP_TEST_NAMES += spy_marker_lane esums_clamp_small
 TOP_TEST_NAMES += phase_move_run run_edge_accept orbit_length_phase
 TOP_TEST_NAMES += relock_lower_counts align_latency_change align_latency_counters
 TOP_TEST_NAMES += align_faults align_playback
+TOP_TEST_NAMES += spec_registers spec_ecr spec_busy spec_dropped
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
@@ -61,6 +62,10 @@ TOP_CONFIG_align_latency_counters := small
 TOP_CONFIG_align_faults           := small
 TOP_CONFIG_align_playback         := small
 TOP_ARGS_align_playback           := +pclk_same
+TOP_CONFIG_spec_registers         := small
+TOP_CONFIG_spec_ecr               := small
+TOP_CONFIG_spec_busy              := small
+TOP_CONFIG_spec_dropped           := small
 
 .PHONY: top-build $(TOP_TESTS)
 
