@@ -4,9 +4,8 @@
 
 from bisect import bisect_right
 
-from config import CONTROL_ADDR, LANE_BASE, LANE_STRIDE, strobe_mask
+from config import CONTROL_ADDR, LANE_BASE, LANE_STRIDE, STATUS_ADDR, strobe_mask
 
-STATUS_ADDR        = 0x00008
 BCN_ADDR           = 0x00014
 ORBIT_COUNT_ADDR   = 0x00018
 EVENT_COUNT_ADDR   = 0x0001C

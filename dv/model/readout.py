@@ -2,11 +2,10 @@
 # readout.py : derandomizer and event stream comparison
 # ============================================================================
 
-from config import CROSSING_CYCLES, DERAND_SLOTS, RECORD_WORDS, SEQ_MOD
+from config import CROSSING_CYCLES, DERAND_SLOTS, RECORD_WORDS, SEQ_MOD, STATUS_ADDR
 from frames import record_field
 
 RO_STATUS_ADDR = 0x00100
-STATUS_ADDR = 0x00008
 STATUS_BUSY_BIT = 4
 BUSY_FREE_SLOTS = 4
 

@@ -102,6 +102,7 @@ module tb_top;
   longint       events_at_clear;
   int           follow_min;
   bit           handled;
+  bit           test_known;
 
   // --------------------------------------------------------------------------
   // Core-domain step
@@ -324,17 +325,12 @@ module tb_top;
       "relock_lower", "relock_lower_counts": max_cycles = 20000;
       "esums_clamp", "esums_clamp_small": max_cycles = 30000;
       default: begin
-        if (!scenario.ctrl_test_cycles(
-                test_name, max_cycles
-            ) && !scenario.spy_test_cycles(
-                test_name, max_cycles
-            ) && !scenario.timing_move_test_cycles(
-                test_name, max_cycles
-            ) && !scenario.align_faults_test_cycles(
-                test_name, max_cycles
-            ) && !scenario.spec_test_cycles(
-                test_name, max_cycles
-            )) begin
+        test_known = scenario.ctrl_test_cycles(test_name, max_cycles);
+        if (!test_known) test_known = scenario.spy_test_cycles(test_name, max_cycles);
+        if (!test_known) test_known = scenario.timing_move_test_cycles(test_name, max_cycles);
+        if (!test_known) test_known = scenario.align_faults_test_cycles(test_name, max_cycles);
+        if (!test_known) test_known = scenario.spec_test_cycles(test_name, max_cycles);
+        if (!test_known) begin
           fail($sformatf("unknown test %s", test_name));
           max_cycles = 0;
         end
