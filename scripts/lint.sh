@@ -34,9 +34,9 @@ lint_one() {
 lint_testbench() {
   local status=0
   verilator --lint-only -Wall -Wno-UNUSEDPARAM --timing --timescale 1ps/1ps \
-    rtl/lint/waivers.vlt dv/top/tb_lint.vlt -f rtl/dbk_top.f -f dv/top/tb.f \
+    rtl/lint/waivers.vlt dv/top/tb_lint.vlt -f rtl/dbk_top.f -f dv/top/tb.f -f dv/checkers/checkers.f \
     --top-module tb_top > build/lint/testbench.verilator.log 2>&1 || status=1
-  slang --quiet --timescale=1ps/1ps -f rtl/dbk_top.f -f dv/top/tb.f --top tb_top \
+  slang --quiet --timescale=1ps/1ps -f rtl/dbk_top.f -f dv/top/tb.f -f dv/checkers/checkers.f --top tb_top \
     > build/lint/testbench.slang.log 2>&1 || status=1
   echo "$status" > build/lint/testbench.status
 }

@@ -57,7 +57,7 @@ $(addprefix sweep-elab-,$(SWEEP_BUILDS)): sweep-elab-%:
 $(SWEEP_DIR)/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	$(VERILATOR) $(SIM_FLAGS) $(SWEEP_OPT) -j $(MODEL_JOBS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) \
+	$(VERILATOR) $(SIM_FLAGS) $(SWEEP_OPT) -j $(MODEL_JOBS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) -f $(TOP_CHECK_F) \
 	  $(SWEEP_TB_FILES) --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "compile_seconds $$(( $$(date +%s) - start ))" > $(@D)/compile_time.txt

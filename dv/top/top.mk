@@ -5,9 +5,11 @@
 TOP_TB_F       := dv/top/tb.f
 TOP_CHECKER    := dv/model/check.py
 TOP_COV_F      := dv/cov/cov.f
+TOP_CHECK_F    := dv/checkers/checkers.f
 TOP_SOURCES    := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh) \
                   $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.f) \
-                  $(wildcard dv/cov/*.sv dv/cov/*.svh dv/cov/*.f)
+                  $(wildcard dv/cov/*.sv dv/cov/*.svh dv/cov/*.f) \
+                  $(wildcard dv/checkers/*.sv dv/checkers/*.f)
 
 TOP_LOGS       := meta.txt timing.log links.log apb.log reset.log out.log ro.log tb.log sim.log
 TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accuracy small \
@@ -80,7 +82,7 @@ top-build: $(TOP_MODELS)
 $(BUILD)/top/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D) && rm -f $@
 	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -j $(if $(filter default,$*),$(JOBS),$(MODEL_JOBS)) \
-	  --timescale 1ps/1ps $(TOP_DEFINES_$*) -f $(TOP_F) -f $(TOP_TB_F) \
+	  --timescale 1ps/1ps $(TOP_DEFINES_$*) -f $(TOP_F) -f $(TOP_TB_F) -f $(TOP_CHECK_F) \
 	  $(addprefix -f ,$(wildcard $(TOP_COV_F))) \
 	  --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)

@@ -1,0 +1,1 @@
+// Reference checkers bound into the RTL units of every simulation build
