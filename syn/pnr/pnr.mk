@@ -26,32 +26,48 @@ PNR_BLOCKS ?= $(PNR_UNITS) $(PNR_PARTS)
 # ----------------------------------------------------------------------------
 # One block, in its own flow folder
 # ----------------------------------------------------------------------------
-# The flow folder records the commit that it was laid out from, with a plus
-# sign when the work tree differed from it.
+# A run records the commit, the layout-input fingerprint and the tool versions
+# before the flow starts, and writes its row into PNR_RESULTS when it ends. A
+# row must describe a commit, so a tree with uncommitted changes to a layout
+# input is refused.
+PNR_RESULTS := syn/pnr/layouts.tsv
+PNR_INPUTS  := rtl scripts/builds.sh syn/constraints.sdc syn/pnr/config.mk syn/pnr/fingerprint.py \
+               $(wildcard syn/pnr/*.tcl)
+
 $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS)): pnr-%:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must name the OpenROAD flow folder))
-	@mkdir -p $(PNR_DIR)/$*
-	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo +)" \
-	  > $(PNR_DIR)/$*/commit.txt
+	@changed=$$(git status --porcelain -- $(PNR_INPUTS)); \
+	  if [ -n "$$changed" ]; then \
+	    echo "pnr-$*: layout inputs differ from commit $$(git rev-parse --short HEAD):"; \
+	    echo "$$changed"; exit 1; \
+	  fi
+	$(PYTHON) syn/pnr/summary.py start $(PNR_DIR) $(PNR_BUILD) $*
 	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DBK_BLOCK=$* DBK_BUILD=$(PNR_BUILD) \
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(PNR_DIR))/$* \
 	  > $(abspath $(PNR_DIR))/$*/flow.log 2>&1 \
 	  || { tail -20 $(abspath $(PNR_DIR))/$*/flow.log; exit 1; }
+	$(PYTHON) syn/pnr/summary.py record $(PNR_DIR) $(PNR_BUILD) $* $(PNR_RESULTS)
 
 # ----------------------------------------------------------------------------
-# Every block, one at a time, then the summary
+# Every block whose row does not stand for the tree, then the check
 # ----------------------------------------------------------------------------
+# A row stands for the tree when its layout passed and its fingerprint equals
+# the tree's, so make pnr lays out only the blocks whose inputs have changed
+# since their row was written.
 pnr:
 	status=0; \
-	for block in $(PNR_BLOCKS); do \
+	blocks=$$($(PYTHON) syn/pnr/summary.py stale $(PNR_BUILD) $(PNR_RESULTS) $(PNR_BLOCKS) \
+	  --jobs $(JOBS)) || exit 1; \
+	for block in $$blocks; do \
 	  $(MAKE) --no-print-directory pnr-$$block || status=1; \
 	done; \
 	$(MAKE) --no-print-directory pnr-summary || status=1; \
 	exit $$status
 
 pnr-summary:
-	$(PYTHON) syn/pnr/summary.py $(PNR_DIR) $(PNR_BUILD) $(PNR_BLOCKS)
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must name the OpenROAD flow folder))
+	$(PYTHON) syn/pnr/summary.py check $(PNR_BUILD) $(PNR_RESULTS) $(PNR_BLOCKS) --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Gate-level checks

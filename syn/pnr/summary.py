@@ -1,12 +1,17 @@
 #!/usr/bin/env python3
 # ============================================================================
-# summary.py : layout results per block from the flow reports
+# summary.py : layout rows by block, checked against their inputs
 # ============================================================================
 
+import argparse
+import csv
 import json
 import re
+import subprocess
 import sys
 from pathlib import Path
+
+import fingerprint
 
 BLOCK_KEYS = (
     "cells", "macros", "cell_area", "macro_area", "core_area", "utilization",
@@ -15,11 +20,21 @@ BLOCK_KEYS = (
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*"
                      r"Peak memory: (\d+)KB\.$")
 
+COLUMNS = (
+    "block", "commit", "fingerprint", "origin", "flow", "openroad", "yosys",
+    "cells", "macros", "area_um2", "util_pct", "routed_nets", "nets", "drc",
+    "setup_wc", "hold_wc", "setup_bc", "hold_bc", "run_min", "peak_gb",
+)
+RUN_FILE = "run.json"
+
 
 class ReportError(Exception):
     pass
 
 
+# ----------------------------------------------------------------------------
+# Flow reports of one run
+# ----------------------------------------------------------------------------
 def read_block_report(path):
     if not path.is_file():
         raise ReportError(f"{path} missing")
@@ -48,7 +63,7 @@ def read_drc_count(path):
     return int(metrics[key])
 
 
-# Every stage log ends with one line of elapsed time and peak memory.
+# Every stage log ends with one line of elapsed time and peak memory
 def read_run_cost(log_dir):
     logs = sorted(log_dir.glob("[1-6]_*.log"))
     logs = [log for log in logs if not log.name.endswith(".tmp.log")]
@@ -67,63 +82,169 @@ def read_run_cost(log_dir):
     return seconds, peak_kb
 
 
-def summarize(pnr_dir, build, block):
+def run_row(pnr_dir, build, block):
     folder = pnr_dir / block
     nickname = f"{block}_{build}"
-    commit_file = folder / "commit.txt"
-    if not commit_file.is_file():
-        raise ReportError(f"{commit_file} missing")
-    row = read_block_report(folder / "reports/asap7" / nickname / "base/6_block.rpt")
+    run_file = folder / RUN_FILE
+    if not run_file.is_file():
+        raise ReportError(f"{run_file} missing")
+    run = json.loads(run_file.read_text())
+    report = read_block_report(folder / "reports/asap7" / nickname / "base/6_block.rpt")
     log_dir = folder / "logs/asap7" / nickname / "base"
-    row["drc"] = read_drc_count(log_dir / "5_2_route.json")
-    row["seconds"], row["peak_kb"] = read_run_cost(log_dir)
-    row["commit"] = commit_file.read_text().strip()
-    return row
+    seconds, peak_kb = read_run_cost(log_dir)
+    return {
+        "block": block, "commit": run["commit"], "fingerprint": run["fingerprint"],
+        "origin": "run", "flow": run["flow"], "openroad": run["openroad"],
+        "yosys": run["yosys"], "cells": int(report["cells"]), "macros": int(report["macros"]),
+        "area_um2": round(report["cell_area"] + report["macro_area"]),
+        "util_pct": f"{report['utilization']:.1f}", "routed_nets": int(report["routed_nets"]),
+        "nets": int(report["nets"]), "drc": read_drc_count(log_dir / "5_2_route.json"),
+        "setup_wc": f"{report['setup_WC']:.1f}", "hold_wc": f"{report['hold_WC']:.1f}",
+        "setup_bc": f"{report['setup_BC']:.1f}", "hold_bc": f"{report['hold_BC']:.1f}",
+        "run_min": f"{seconds / 60:.1f}", "peak_gb": f"{peak_kb / 1048576:.1f}",
+    }
+
+
+# ----------------------------------------------------------------------------
+# Result rows
+# ----------------------------------------------------------------------------
+def read_rows(path):
+    lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+    reader = csv.DictReader(lines, delimiter="\t")
+    if tuple(reader.fieldnames or ()) != COLUMNS:
+        raise ReportError(f"{path}: columns differ from {', '.join(COLUMNS)}")
+    return {row["block"]: row for row in reader}
+
+
+def write_rows(path, rows):
+    header = [line for line in path.read_text().splitlines() if line.startswith("#")]
+    with path.open("w", newline="") as handle:
+        for line in header:
+            handle.write(line + "\n")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows.values():
+            writer.writerow(row)
 
 
 def misses(row):
     found = []
-    if row["routed_nets"] != row["nets"]:
+    if int(row["routed_nets"]) != int(row["nets"]):
         found.append("unrouted nets")
-    if row["drc"] != 0:
+    if int(row["drc"]) != 0:
         found.append("DRC")
-    for corner in ("WC", "BC"):
-        if row[f"setup_{corner}"] < 0:
-            found.append(f"setup {corner}")
-        if row[f"hold_{corner}"] < 0:
-            found.append(f"hold {corner}")
+    for corner in ("wc", "bc"):
+        if float(row[f"setup_{corner}"]) < 0:
+            found.append(f"setup {corner.upper()}")
+        if float(row[f"hold_{corner}"]) < 0:
+            found.append(f"hold {corner.upper()}")
     return found
 
 
-def main():
-    if len(sys.argv) < 4:
-        sys.exit("usage: summary.py <pnr folder> <build> <block>...")
-    pnr_dir = Path(sys.argv[1])
-    build = sys.argv[2]
-    failed = False
+def judge(rows, found, blocks):
+    verdicts = {}
+    for block in blocks:
+        row = rows.get(block)
+        result = found[block]
+        if isinstance(result, fingerprint.FingerprintError):
+            verdicts[block] = f"FAIL: {result}"
+        elif row is None:
+            verdicts[block] = "no layout row"
+        elif misses(row):
+            verdicts[block] = "MISS: " + ", ".join(misses(row))
+        elif row["fingerprint"] != result[0]:
+            verdicts[block] = f"inputs changed (tree {result[0]})"
+        else:
+            verdicts[block] = "pass"
+    return verdicts
 
-    header = (f"{'Block':<20} {'Commit':<9} {'Cells':>7} {'Macros':>6} {'Area um2':>9} "
-              f"{'Util %':>6} {'Routed/nets':>13} {'DRC':>4} {'Setup WC':>9} {'Hold WC':>8} "
-              f"{'Setup BC':>9} {'Hold BC':>8} {'Run min':>7} {'Peak GB':>7}  Result")
+
+# ----------------------------------------------------------------------------
+# Commands
+# ----------------------------------------------------------------------------
+def start(args):
+    tree = Path.cwd()
+    found = fingerprint.fingerprints(tree, [args.block], args.build, 1)[args.block]
+    if isinstance(found, fingerprint.FingerprintError):
+        raise ReportError(str(found))
+    commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], capture_output=True,
+                            text=True, check=True).stdout.strip()
+    run = {"commit": commit, "fingerprint": found[0], **fingerprint.tool_versions()}
+    folder = Path(args.pnr_dir) / args.block
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / RUN_FILE).write_text(json.dumps(run, indent=2) + "\n")
+    print(f"{args.block}: commit {commit}, fingerprint {found[0]}")
+
+
+def record(args):
+    results = Path(args.results)
+    rows = read_rows(results)
+    row = run_row(Path(args.pnr_dir), args.build, args.block)
+    rows[args.block] = row
+    write_rows(results, rows)
+    print(f"{args.block}: {'pass' if not misses(row) else 'MISS: ' + ', '.join(misses(row))}")
+    sys.exit(1 if misses(row) else 0)
+
+
+def check(args):
+    rows = read_rows(Path(args.results))
+    found = fingerprint.fingerprints(Path.cwd(), args.blocks, args.build, args.jobs)
+    verdicts = judge(rows, found, args.blocks)
+
+    header = (f"{'Block':<24} {'Commit':<8} {'Fingerprint':<17} {'Cells':>7} {'DRC':>4} "
+              f"{'Setup WC':>9} {'Hold WC':>8} {'Setup BC':>9} {'Hold BC':>8}  Result")
     print(header)
     print("-" * len(header))
-    for block in sys.argv[3:]:
-        try:
-            row = summarize(pnr_dir, build, block)
-        except (ReportError, json.JSONDecodeError) as error:
-            print(f"{block:<20} FAIL: {error}")
-            failed = True
+    for block in args.blocks:
+        row = rows.get(block)
+        if row is None:
+            print(f"{block:<24} {verdicts[block]}")
             continue
-        found = misses(row)
-        failed = failed or bool(found)
-        routed = f"{int(row['routed_nets'])}/{int(row['nets'])}"
-        area = row["cell_area"] + row["macro_area"]
-        print(f"{block:<20} {row['commit']:<9} {int(row['cells']):>7} {int(row['macros']):>6} "
-              f"{area:>9.0f} {row['utilization']:>6.1f} {routed:>13} {row['drc']:>4} "
-              f"{row['setup_WC']:>9.1f} {row['hold_WC']:>8.1f} {row['setup_BC']:>9.1f} "
-              f"{row['hold_BC']:>8.1f} {row['seconds'] / 60:>7.1f} "
-              f"{row['peak_kb'] / 1048576:>7.1f}  {'MISS: ' + ', '.join(found) if found else 'pass'}")
+        print(f"{block:<24} {row['commit']:<8} {row['fingerprint']:<17} {row['cells']:>7} "
+              f"{row['drc']:>4} {row['setup_wc']:>9} {row['hold_wc']:>8} {row['setup_bc']:>9} "
+              f"{row['hold_bc']:>8}  {verdicts[block]}")
+    failed = [block for block in args.blocks if verdicts[block] != "pass"]
+    print(f"{len(args.blocks) - len(failed)} passed, {len(failed)} failed")
     sys.exit(1 if failed else 0)
+
+
+def stale(args):
+    rows = read_rows(Path(args.results))
+    found = fingerprint.fingerprints(Path.cwd(), args.blocks, args.build, args.jobs)
+    verdicts = judge(rows, found, args.blocks)
+    print(" ".join(block for block in args.blocks if verdicts[block] != "pass"))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Layout rows by block")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    command = commands.add_parser("start", help="record commit, fingerprint and versions")
+    command.add_argument("pnr_dir")
+    command.add_argument("build")
+    command.add_argument("block")
+    command.set_defaults(run=start)
+
+    command = commands.add_parser("record", help="write the row of a finished run")
+    command.add_argument("pnr_dir")
+    command.add_argument("build")
+    command.add_argument("block")
+    command.add_argument("results")
+    command.set_defaults(run=record)
+
+    for name, action in (("check", check), ("stale", stale)):
+        command = commands.add_parser(name)
+        command.add_argument("build")
+        command.add_argument("results")
+        command.add_argument("blocks", nargs="+")
+        command.add_argument("--jobs", type=int, default=4)
+        command.set_defaults(run=action)
+
+    args = parser.parse_args()
+    try:
+        args.run(args)
+    except (ReportError, json.JSONDecodeError) as error:
+        sys.exit(f"FAIL: {error}")
 
 
 if __name__ == "__main__":
