@@ -27,6 +27,7 @@ JOINED = ROOT / "dv" / "mutants" / "joined.txt"
 PROOF_DIR = ROOT / "dv" / "mutants" / "proofs"
 FIELDS = ["id", "unit", "kind", "origin", "file", "line", "old", "new", "test", "waiver", "note"]
 KNOWN = ROOT / "dv" / "known_issues.txt"
+RESULTS = ROOT / "build" / "mutants" / "results.tsv"
 TOTAL = 30
 MAX_WAIVERS = 2
 SEED_TEXT = "dubreka-cjt mutant draw"
@@ -584,31 +585,179 @@ def run_check(name, root):
 
 
 # ----------------------------------------------------------------------------
+# Killing check of a row, read from the logs of its run
+# ----------------------------------------------------------------------------
+# Verilator prints a failed assertion or a $error or $fatal call as
+#   [time] %Error: <file>:<line>: Assertion failed in <scope>: <message>
+# where the message of the assertion macros reads "<scope>: assertion <name>
+# failed" and that of an assertion without an action block "'assert' failed."
+SIM_ASSERTION = re.compile(
+    r"^(?:\[[^\]]*\]\s*)?%(?:Error|Fatal): (\S+?):(\d+): Assertion failed in (\S+?): ?(.*)$")
+MACRO_MESSAGE = re.compile(r"\bassertion (\w+) failed$")
+TB_ERROR = re.compile(r"^ERROR\b:?\s*(.*)$")
+TB_FAILED = re.compile(r"^TEST FAILED:\s*(.*)$")
+TB_WATCHDOG = re.compile(r"^watchdog\b")
+# Counts and bare verdicts that only follow the check that failed
+AFTERMATH = re.compile(r"^(\d+ errors\b.*|test failed)?$", re.IGNORECASE)
+CYCLE_PREFIX = re.compile(r"^(?:t=\S+\s+)?cycle[ =]\d+:\s*")
+MAX_MESSAGE = 160
+DECLARATION = re.compile(r"^\s*(?:module|checker|interface|program)\s+(?:static\s+|automatic\s+)?(\w+)")
+
+
+def shorten(text):
+    text = " ".join(text.split())
+    return text if len(text) <= MAX_MESSAGE else text[:MAX_MESSAGE - 3] + "..."
+
+
+def source_path(work, file):
+    """The copy's file that a log names. Verilator may give its name only."""
+    path = Path(file) if Path(file).is_absolute() else work / file
+    if path.exists():
+        return path
+    found = [match for folder in ("rtl", "dv") for match in (work / folder).rglob(Path(file).name)]
+    return found[0] if len(found) == 1 else path
+
+
+def enclosing_module(work, file, line):
+    """Module or checker declared last before the line, else the file's stem."""
+    path = source_path(work, file)
+    name = Path(file).stem
+    if path.exists():
+        for text in path.read_text(errors="replace").splitlines()[:line]:
+            match = DECLARATION.match(text)
+            if match:
+                name = match.group(1)
+    return name, path
+
+
+def sim_failure(text, work):
+    """First failing check in a simulation log, or None."""
+    for raw in text.splitlines():
+        line = raw.strip()
+        match = SIM_ASSERTION.match(line)
+        if match:
+            file, number, scope, message = match.groups()
+            module, path = enclosing_module(work, file, int(number))
+            message = message.strip()
+            named = MACRO_MESSAGE.search(message)
+            if named:
+                return f"{named.group(1)} in {module}"
+            label = scope.rsplit(".", 1)[-1]
+            source = path.read_text(errors="replace") if path.exists() else ""
+            if re.search(rf"\b{re.escape(label)}\s*:\s*assert\b", source):
+                return f"{label} in {module}"
+            if message == "'assert' failed.":
+                return f"unnamed assertion at {file}:{number} in {module}"
+            if AFTERMATH.match(message):
+                continue
+            if "watchdog" in message:
+                return f"cycle watchdog ({shorten(message)})"
+            plain = TB_ERROR.match(message)
+            message = CYCLE_PREFIX.sub("", plain.group(1) if plain else message)
+            design = path.exists() and path.is_relative_to(work / "rtl")
+            owner = "check" if design else "testbench check"
+            return f"{owner} in {module}: {shorten(message)}"
+        for pattern in (TB_ERROR, TB_FAILED):
+            match = pattern.match(line)
+            if match:
+                message = CYCLE_PREFIX.sub("", match.group(1))
+                if "watchdog" in line:
+                    return f"cycle watchdog ({shorten(line)})"
+                if not AFTERMATH.match(message):
+                    return f"testbench check: {shorten(message)}"
+        if TB_WATCHDOG.match(line):
+            return f"cycle watchdog ({shorten(line)})"
+    return None
+
+
+def model_failure(text):
+    """First failure or mismatch reported by the reference model checker."""
+    lines = text.splitlines()
+    for index, line in enumerate(lines):
+        if line.startswith("FAILURE "):
+            return f"reference model: {shorten(line.removeprefix('FAILURE'))}"
+        if line.startswith("mismatches ") and index + 1 < len(lines):
+            return f"reference model: {shorten(lines[index + 1])}"
+    return None
+
+
+def sby_failure(folder):
+    """First failed property of an sby run, or None."""
+    log = folder / "logfile.txt"
+    if not log.exists():
+        return None
+    for line in log.read_text(errors="replace").splitlines():
+        match = re.search(r"Assert failed in (\S+?): (\S+?)(?:\.\d+-\S+)? \((\S+)\)", line)
+        if match:
+            _, place, name = match.groups()
+            file, _, number = place.rpartition(":")
+            if not number.isdigit():
+                return f"assertion {name} at {place}"
+
+            # The generated name hides the label, so it is read from the source
+            module, path = enclosing_module(folder / "src", file, int(number))
+            source = path.read_text(errors="replace").splitlines() if path.exists() else []
+            text = source[int(number) - 1] if int(number) <= len(source) else ""
+            label = re.search(r"\b(\w+)\s*:\s*assert\b", text)
+            if label:
+                return f"{label.group(1)} in {module}"
+            return f"unnamed assertion at {place} in {module}"
+    return None
+
+
+def killing_check(row, verdict, work, output=""):
+    """What stopped the row, for the results file."""
+    test = row["test"]
+    if verdict == "proved equivalent":
+        return "proved equivalent"
+    if verdict != "killed":
+        return "none"
+    if test.startswith("check-"):
+        name = test.removeprefix("check-")
+        found = sby_failure(work / "build" / "mutants" / "checks" / name)
+        return (f"property check {name}: {found}" if found
+                else f"property check {name} failed, no failed property recognized in its log")
+    kind, _, name = test.partition("-")
+    log = work / "build" / kind / name / "sim.log"
+    found = sim_failure(log.read_text(errors="replace"), work) if log.exists() else None
+    if found is None and kind == "top":
+        found = model_failure(output)
+    if found is None:
+        where = log.relative_to(ROOT) if log.exists() else f"{log.name} of {test} (missing)"
+        return f"no recognizable failing check in {where}"
+    return found
+
+
+# ----------------------------------------------------------------------------
 # run
 # ----------------------------------------------------------------------------
 def run_one(row, asserts=True):
+    """Returns (row, verdict, relocation message, killing check)."""
     test = row["test"]
     work, message = make_copy(row, f"m{row['id']}" + ("" if asserts else "_noassert"), asserts)
     if work is None:
-        return row, message, ""
+        return row, message, "", "none"
     if test.startswith("prove-"):
         verdict, _ = prove_row(row, work, manual=False)
-        return row, verdict, message
+        return row, verdict, message, killing_check(row, verdict, work)
     if test.startswith("check-"):
         verdict = run_check(test.removeprefix("check-"), work)
         outcome = {"pass": "survived", "fail": "killed"}.get(verdict, "check error")
-        return row, outcome, message
+        return row, outcome, message, killing_check(row, outcome, work)
     name = test.removeprefix("unit-")
     settings = ["JOBS=1", "COVERAGE=0"]
     build = subprocess.run(
         ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb"] + settings,
         capture_output=True, text=True, timeout=1800)
     if build.returncode != 0:
-        return row, "build error", message
+        return row, "build error", message, "none"
     result = subprocess.run(
         ["make", "--no-print-directory", "-C", str(work), test] + settings,
         capture_output=True, text=True, timeout=1800)
-    return row, "killed" if result.returncode != 0 else "survived", message
+    output = result.stdout + result.stderr
+    (work / "build" / "mutant_test.log").write_text(output)
+    verdict = "killed" if result.returncode != 0 else "survived"
+    return row, verdict, message, killing_check(row, verdict, work, output)
 
 
 def known_survivors():
@@ -667,6 +816,7 @@ def run(args):
 
     passed = listed = 0
     counts = {}
+    results = []
     # Proofs and property checks take longest, so they start first. Results are
     # still reported in table order.
     first = sorted(range(len(active)),
@@ -674,8 +824,10 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {index: pool.submit(run_one, active[index], args.design_asserts)
                    for index in first}
-        for row, verdict, moved in (futures[index].result() for index in range(len(active))):
+        for row, verdict, moved, check in (futures[index].result()
+                                           for index in range(len(active))):
             counts[verdict] = counts.get(verdict, 0) + 1
+            results.append((row["id"], verdict, check))
             note = f" ({moved})" if moved else ""
             if verdict in ("killed", "proved equivalent"):
                 passed += 1
@@ -688,6 +840,17 @@ def run(args):
             else:
                 failed += 1
             print(f"mutant {row['id']:>3} {row['unit']:<12} {row['test']:<18} {verdict}{note}")
+            if verdict == "killed":
+                print(f"           killed by: {check}")
+
+    # One line per row for the results table of the mutant document
+    RESULTS.parent.mkdir(parents=True, exist_ok=True)
+    target = RESULTS if args.design_asserts else RESULTS.with_name("results_noassert.tsv")
+    with target.open("w") as handle:
+        handle.write("id\tresult\tcheck\n")
+        for number, verdict, check in results:
+            handle.write(f"{number}\t{verdict}\t{check}\n")
+    print(f"results of each row in {target.relative_to(ROOT)}")
     print("totals: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
     print(f"known surviving mutants: {listed}")
     print(f"{passed} passed, {failed} failed")
