@@ -244,51 +244,19 @@ module dbk_pileup
   `DBK_ASSERT_KNOWN(pu_valid_known_a, pu_valid_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Each density is checked exactly, and the reciprocal entry that it used is
-  // checked against round(2^16 / n) by multiplication, to avoid a divider.
-  // No entry of the table is a tie, so (2r - 1) n < 2^17 < (2r + 1) n.
-  localparam longint SVA_DOUBLE_UNIT = longint'(2) << 16;
-
-  logic [ROWS_PER_GROUP-1:0][PU_SUM_W-1:0] sva_sum_q;
-  logic [ROWS_PER_GROUP-1:0][PU_SUM_W-1:0] sva_sum_d1_q;
-  logic [ROWS_PER_GROUP-1:0][ COUNT_W-1:0] sva_count_q;
-  logic [ROWS_PER_GROUP-1:0][ COUNT_W-1:0] sva_count_d1_q;
-  logic [ROWS_PER_GROUP-1:0][ RECIP_W-1:0] sva_recip_q;
-  logic                                    sva_recip_off;
-  logic                                    sva_density_off;
-
-  always_ff @(posedge clk_i) begin
-    sva_sum_q      <= row_sum_q;
-    sva_sum_d1_q   <= sva_sum_q;
-    sva_count_q    <= row_count_q;
-    sva_count_d1_q <= sva_count_q;
-    sva_recip_q    <= recip_q;
-  end
+  // Totals are at most 2046, so neither the density product nor the scaled
+  // window sum carries past the bits that are kept.
+  logic rho_overflow;
 
   always_comb begin
-    sva_recip_off   = 1'b0;
-    sva_density_off = 1'b0;
+    rho_overflow = 1'b0;
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-      longint sum;
-      longint count;
-      longint entry;
-      longint rho;
-      sum   = longint'(sva_sum_d1_q[r]);
-      count = longint'(sva_count_d1_q[r]);
-      entry = longint'(sva_recip_q[r]);
-      rho   = longint'(rho_q[FRAME_ROWS-ROWS_PER_GROUP+r]);
-      if (count == 0) begin
-        sva_recip_off |= (entry != 0);
-      end else begin
-        sva_recip_off |= ((2 * entry - 1) * count >= SVA_DOUBLE_UNIT)
-                      || ((2 * entry + 1) * count <= SVA_DOUBLE_UNIT);
-      end
-      sva_density_off |= (rho != ((sum * entry) >> RHO_SHIFT));
+      rho_overflow |= (product[r] >> (RHO_SHIFT + RHO_W)) != '0;
+      rho_overflow |= (scaled[r] >> (PU_SHIFT + PU_TERM_W)) != '0;
     end
   end
 
-  `DBK_ASSERT(recip_entry_rounded_a, !sva_recip_off, clk_i, rst_ni)
-  `DBK_ASSERT(density_is_row_mean_a, !sva_density_off, clk_i, rst_ni)
+  `DBK_ASSERT(no_density_overflow_a, !rho_overflow, clk_i, rst_ni)
 `endif
 
 endmodule

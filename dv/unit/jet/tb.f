@@ -1,4 +1,5 @@
 -f rtl/pileup/pileup.f
+dv/checkers/dbk_pileup_chk.sv
 -f rtl/jet/jet.f
 dv/common/tb_reg_bus_if.sv
 dv/common/tb_bus_pkg.sv

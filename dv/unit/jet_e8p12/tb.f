@@ -2,6 +2,7 @@
 +define+DBK_CORE_PHI=12
 +define+DBK_JET_WINDOW=9
 -f rtl/pileup/pileup.f
+dv/checkers/dbk_pileup_chk.sv
 -f rtl/jet/jet.f
 dv/common/tb_reg_bus_if.sv
 dv/common/tb_bus_pkg.sv
