@@ -1,3 +1,8 @@
 // Reference checkers bound into the RTL units of every simulation build
 dv/checkers/dbk_esums_chk.sv
 dv/checkers/dbk_pileup_chk.sv
+dv/checkers/dbk_tower_cal_select_chk.sv
+dv/checkers/dbk_tower_cal_layer_chk.sv
+dv/checkers/dbk_jet_seed_frame_chk.sv
+dv/checkers/dbk_jet_seed_flag_chk.sv
+dv/checkers/dbk_jet_cand_chk.sv

@@ -51,24 +51,11 @@ module dbk_jet_seed_flag
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // Keys are unique, so two seeds never share a window. The frame shifts by
-  // one row group every cycle, and the flags of the group above are kept to
-  // check the seeds near the group boundary.
-  logic [ROWS_PER_GROUP-1:0][CORE_PHI-1:0] seed_above_q;
-  logic                                    seeds_too_close;
-  logic                                    seeds_too_close_above;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seed_above_q <= '0;
-    end else begin
-      seed_above_q <= seed_q;
-    end
-  end
+  // Keys are unique, so two seeds never share a window
+  logic seeds_too_close;
 
   always_comb begin
     seeds_too_close = 1'b0;
-    seeds_too_close_above = 1'b0;
     for (int i = 0; i < ROWS_PER_GROUP; i++) begin
       for (int c = 0; c < CORE_PHI; c++) begin
         for (int k = i; k < ROWS_PER_GROUP && k <= i + JET_HALF; k++) begin
@@ -78,18 +65,11 @@ module dbk_jet_seed_flag
             end
           end
         end
-        for (int k = 0; k < ROWS_PER_GROUP && ROWS_PER_GROUP - i + k <= JET_HALF; k++) begin
-          for (int x = c - JET_HALF; x <= c + JET_HALF; x++) begin
-            if (x >= 0 && x < CORE_PHI) begin
-              seeds_too_close_above |= seed_above_q[i][c] && seed_q[k][x];
-            end
-          end
-        end
       end
     end
   end
 `endif
 
-  `DBK_ASSERT(seeds_apart_a, !seeds_too_close && !seeds_too_close_above, clk_i, rst_ni)
+  `DBK_ASSERT(seeds_apart_a, !seeds_too_close, clk_i, rst_ni)
 
 endmodule

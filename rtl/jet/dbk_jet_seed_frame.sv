@@ -80,74 +80,20 @@ module dbk_jet_seed_frame
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // Direct nine-tower sums of each arriving group
-  localparam int REF_DELAY = FRAME_GROUPS + 1;
+  localparam int S3_MAX = 3 * 3 * 2 * ET_SAT;
 
-  int unsigned extended[-1:ROWS_PER_GROUP][PHI];
-  int unsigned direct_sum[ROWS_PER_GROUP-1:0][COL_HI:COL_LO];
-  int unsigned direct_q[REF_DELAY-1:0][ROWS_PER_GROUP-1:0][COL_HI:COL_LO];
+  logic s3_over;
 
   always_comb begin
-    for (int c = 0; c < PHI; c++) begin
-      extended[-1][c] = int'(above_i[c].total);
-      for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-        extended[r][c] = int'(totals_i[r][c].total);
-      end
-      extended[ROWS_PER_GROUP][c] = int'(below_i[c].em) + int'(below_i[c].had);
-    end
+    s3_over = 1'b0;
     for (int r = 0; r < ROWS_PER_GROUP; r++) begin
       for (int c = COL_LO; c <= COL_HI; c++) begin
-        direct_sum[r][c] = 0;
-        for (int dr = -1; dr <= 1; dr++) begin
-          for (int dc = -1; dc <= 1; dc++) begin
-            if (c + dc >= 0 && c + dc < PHI) begin
-              direct_sum[r][c] += extended[r+dr][c+dc];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    direct_q[0] <= direct_sum;
-    for (int d = 1; d < REF_DELAY; d++) begin
-      direct_q[d] <= direct_q[d-1];
-    end
-  end
-
-  // Cycles since reset, so that each frame group is compared once its
-  // reference sum is known
-  logic [REF_DELAY-1:0] cycles_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cycles_seen_q <= '0;
-    end else begin
-      cycles_seen_q <= {cycles_seen_q[REF_DELAY-2:0], 1'b1};
-    end
-  end
-
-  // Frame group g holds the group that arrived FRAME_GROUPS + 1 - g cycles ago
-  logic frame_mismatch;
-
-  always_comb begin
-    frame_mismatch = 1'b0;
-    for (int g = 0; g < FRAME_GROUPS; g++) begin
-      for (int r = 0; r < ROWS_PER_GROUP; r++) begin
-        for (int c = COL_LO; c <= COL_HI; c++) begin
-          int f;
-
-          f = ROWS_PER_GROUP * g + r;
-          if (cycles_seen_q[FRAME_GROUPS-g] && f >= WINDOW_LO) begin
-            frame_mismatch |= int'(frame_o[f][c]) != direct_q[FRAME_GROUPS-g][r][c];
-          end
-        end
+        s3_over |= s3_d[r][c] > SEED_SUM_W'(S3_MAX);
       end
     end
   end
 `endif
 
-  `DBK_ASSERT(frame_sums_direct_a, !frame_mismatch, clk_i, rst_ni)
+  `DBK_ASSERT(s3_in_range_a, !s3_over, clk_i, rst_ni)
 
 endmodule

@@ -82,50 +82,10 @@ module dbk_tower_cal_layer
   // Assertions
   // --------------------------------------------------------------------------
   `DBK_ASSERT_KNOWN(cal_known_a, cal_i, clk_i, rst_ni)
-
-`ifndef SYNTHESIS
-  // Inputs of the tower now at the output
-  localparam int unsigned HALF_LSB = 2 ** (CAL_GAIN_FRAC - 1);
-  localparam int unsigned ONE_LSB = 2 ** CAL_GAIN_FRAC;
-
-  logic      [1:0][RAW_W-1:0] raw_history_q;
-  cal_word_t [1:0]            cal_history_q;
-
-  always_ff @(posedge clk_i) begin
-    raw_history_q <= {raw_history_q[0], raw_i};
-    cal_history_q <= {cal_history_q[0], cal_i};
-  end
-
-  // Unrounded product and noise floor in LSB fractions
-  logic        raw_saturated;
-  logic        scaled_path;
-  int unsigned excess;
-  int unsigned product;
-  int unsigned noise_floor;
-  logic        rounds_to_value;
-
-  assign raw_saturated = raw_history_q[1] == ET_SAT;
-  assign scaled_path = !cal_history_q[1].mask && !raw_saturated;
-  assign excess = (raw_history_q[1] > cal_history_q[1].pedestal) ?
-      int'(raw_history_q[1]) - int'(cal_history_q[1].pedestal) : 0;
-  assign product = excess * int'(cal_history_q[1].gain) + HALF_LSB;
-  assign noise_floor = (cal_history_q[1].noise == '0) ?
-      ONE_LSB : int'(cal_history_q[1].noise) * ONE_LSB;
-  assign rounds_to_value = int'(value_o) * ONE_LSB <= product &&
-      product < (int'(value_o) + 1) * ONE_LSB;
-`endif
-
-  `DBK_ASSERT(mask_follows_table_a, masked_o == cal_history_q[1].mask, clk_i, rst_ni)
-  `DBK_ASSERT(masked_reads_zero_a, cal_history_q[1].mask |-> value_o == '0, clk_i, rst_ni)
-  `DBK_ASSERT(saturated_input_a, !cal_history_q[1].mask && raw_saturated |-> value_o == ET_SAT,
-              clk_i, rst_ni)
-  `DBK_ASSERT(gain_rounding_a,
-              scaled_path && value_o != '0 && value_o != ET_SAT |-> rounds_to_value, clk_i, rst_ni)
-  `DBK_ASSERT(clamp_at_full_scale_a,
-              scaled_path && value_o == ET_SAT |-> product >= int'(ET_SAT) * ONE_LSB, clk_i, rst_ni)
-  `DBK_ASSERT(zero_below_noise_a, scaled_path && value_o == '0 |-> product < noise_floor, clk_i,
+  `DBK_ASSERT(masked_reads_zero_a, mask_s3_q |-> value_o == '0, clk_i, rst_ni)
+  `DBK_ASSERT(saturated_stays_saturated_a, sat_s3_q && !mask_s3_q |-> value_o == ET_SAT, clk_i,
               rst_ni)
-  `DBK_ASSERT(noise_floor_a, value_o != '0 |-> value_o >= ET_W'(cal_history_q[1].noise), clk_i,
+  `DBK_ASSERT(noise_cut_a, value_o != '0 |-> value_o >= ET_W'(noise_s3_q) || sat_s3_q, clk_i,
               rst_ni)
 
 endmodule

@@ -75,57 +75,6 @@ module dbk_tower_cal_select
   // --------------------------------------------------------------------------
   `DBK_ASSERT(word_in_frame_a, align_valid_i |-> align_word_i < WORD_IDX_W'(WORDS_PER_FRAME),
               clk_i, rst_ni)
-
-`ifndef SYNTHESIS
-  // Table masks of the word now at the output, indexed rather than decoded
-  localparam int OUTPUT_DELAY = 3;
-
-  logic [   OUTPUT_DELAY-1:0]                      word_valid_q;
-  logic [     WORD_IDX_W-1:0]                      word_q;
-  logic [TOWERS_PER_WORD-1:0]                      word_masked;
-  logic [   OUTPUT_DELAY-2:0][TOWERS_PER_WORD-1:0] word_masked_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_valid_q <= '0;
-    end else begin
-      word_valid_q <= {word_valid_q[OUTPUT_DELAY-2:0], align_valid_i};
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < TOWERS_PER_WORD; s++) begin
-      word_masked[s] = 1'b0;
-      if (int'(word_q) < WORDS_PER_FRAME) begin
-        word_masked[s] = table_i[word_q][s][LAYER_EM].mask && table_i[word_q][s][LAYER_HAD].mask;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    word_q        <= align_word_i;
-    word_masked_q <= {word_masked_q[OUTPUT_DELAY-3:0], word_masked};
-  end
-
-  // Towers of an idle cycle see an all-zero calibration word
-  logic [TOWERS_PER_WORD-1:0] fresh_valid;
-  logic                       idle_out_of_range;
-
-  always_comb begin
-    idle_out_of_range = 1'b0;
-    for (int s = 0; s < TOWERS_PER_WORD; s++) begin
-      fresh_valid[s] = fresh_o[s].valid;
-      idle_out_of_range |= !fresh_o[s].valid;
-      idle_out_of_range |= fresh_o[s].em != '0 && fresh_o[s].em != ET_SAT;
-      idle_out_of_range |= fresh_o[s].had != '0 && fresh_o[s].had != ET_SAT;
-    end
-  end
-`endif
-
-  `DBK_ASSERT(mask_follows_word_a,
-              word_valid_q[OUTPUT_DELAY-1] |-> fresh_valid == ~word_masked_q[OUTPUT_DELAY-2],
-              clk_i, rst_ni)
-  `DBK_ASSERT(idle_reads_uncalibrated_a, !word_valid_q[OUTPUT_DELAY-1] |-> !idle_out_of_range,
-              clk_i, rst_ni)
+  `DBK_ASSERT(one_word_selected_a, $onehot0(word_hot_q), clk_i, rst_ni)
 
 endmodule
