@@ -25,8 +25,11 @@ assertions. Yosys reads the RTL with ``read_slang`` as it is shipped.
 Every property is written a second time as a concurrent assertion with the
 macros of ``dbk_assert.svh``, so the unit and top-level tests check it in
 simulation. These are placed at the end of the RTL module, or in a bind module
-under ``dv/formal`` where the property spans a whole unit. Concurrent
-assertions use a small reference of their own, built only outside synthesis.
+under ``dv/formal`` where the property spans a whole unit. Properties that
+need a reference of their own, such as the accept order of the readout, are
+placed in a checker module under ``dv/checkers`` that is bound into the unit.
+Other concurrent assertions use a small reference built only outside
+synthesis.
 Two references are shared with the proofs instead. The bridge harness and
 ``dbk_ctrl_sva`` instantiate one tracker of the core reset history and the
 wait states of an APB access (``dbk_apb_access_track``). The sorter harness
@@ -180,8 +183,8 @@ listed below.
    ============  =====================  ==============================================================
    Proof         Placed in              Assertions
    ============  =====================  ==============================================================
-   readout       dbk_readout            event_has_accept_a, event_in_accept_order_a,
-                                        event_done_was_held_a, held_event_progress_a,
+   readout       dbk_readout_chk        event_has_accept_a, event_in_accept_order_a,
+                 (bind)                 event_done_was_held_a, held_event_progress_a,
                                         accept_taken_when_free_a, busy_below_four_free_a
    timing        dbk_timing             xing_every_nine_a, single_strobe_holds_phase_a,
                                         bcn_only_at_start_a, single_marker_holds_bcn_a
@@ -196,10 +199,13 @@ listed below.
    clock_gate    dbk_clock_gate         gated_within_clock_a (gated clock within the clock only)
    ============  =====================  ==============================================================
 
-The bind modules are listed in the file lists of the ``ctrl``, ``sorter``,
-``sorter_small``, ``sorter_e12p20`` and ``sorter_e8p24`` unit tests, so they run
-in those tests only. The assertions in the RTL modules run in every test that
-contains the module.
+The bind modules under ``dv/formal`` are listed in the file lists of the
+``ctrl``, ``sorter``, ``sorter_small``, ``sorter_e12p20`` and ``sorter_e8p24``
+unit tests, so they run in those tests only. The checkers under
+``dv/checkers`` are listed in ``checkers.f``, which the top-level, swept and
+lint builds read, and in the file list of every unit test that contains their
+unit. The assertions in the RTL modules run in every test that contains the
+module.
 
 The limit of ``bridge_ready`` holds only for units that answer within three
 cycles and for ``pclk_i`` no faster than ``clk_i``. The reset tests of the

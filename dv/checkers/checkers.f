@@ -6,3 +6,5 @@ dv/checkers/dbk_tower_cal_layer_chk.sv
 dv/checkers/dbk_jet_seed_frame_chk.sv
 dv/checkers/dbk_jet_seed_flag_chk.sv
 dv/checkers/dbk_jet_cand_chk.sv
+dv/checkers/dbk_readout_regs_chk.sv
+dv/checkers/dbk_readout_chk.sv

@@ -165,130 +165,16 @@ module dbk_readout_regs
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  // Reference register map, decoded from the byte address as the map lists it
-  logic                          sva_hit;
-  logic                          sva_write;
-  logic                          sva_write_l1;
-  logic                          sva_write_window;
-  logic     [         SEQ_W-1:0] sva_l1_written;
-  logic     [WINDOW_FIELD_W-1:0] sva_window_written;
-  logic                          sva_l1_legal;
-  logic                          sva_window_legal;
-  logic     [    REG_DATA_W-1:0] sva_lost_q;
-  logic     [    REG_DATA_W-1:0] sva_events_q;
-  logic     [         SEQ_W-1:0] sva_l1_q;
-  logic     [         SEQ_W-1:0] sva_l1_active_q;
-  logic     [WINDOW_FIELD_W-1:0] sva_window_q;
-  logic     [WINDOW_FIELD_W-1:0] sva_window_active_q;
-  logic                          sva_refused_q;
-  reg_rsp_t                      sva_rsp;
-  reg_rsp_t                      sva_rsp_q;
-
-  function automatic logic same_word(input addr_t byte_addr, input addr_t reg_addr);
-    return (byte_addr >> 2) == (reg_addr >> 2);
-  endfunction
-
-  assign sva_hit = reg_req_i.valid &&
-      (reg_req_i.addr inside {[RO_BASE : RO_END], [RO_PHYS_BASE : RO_PHYS_END]});
-
-  // Written value, byte by byte
-  function automatic logic [REG_DATA_W-1:0] written(input logic [REG_DATA_W-1:0] old,
-                                                    input logic [REG_DATA_W-1:0] data,
-                                                    input logic [REG_STRB_W-1:0] strb);
-    written = old;
-    for (int b = 0; b < REG_STRB_W; b++) begin
-      if (strb[b]) begin
-        written[b*BYTE_W+:BYTE_W] = data[b*BYTE_W+:BYTE_W];
-      end
-    end
-  endfunction
-
-  assign sva_l1_written = SEQ_W'(written(REG_DATA_W'(sva_l1_q), reg_req_i.wdata, reg_req_i.strb));
-  assign sva_window_written = WINDOW_FIELD_W'(written(
-      REG_DATA_W'(sva_window_q), reg_req_i.wdata, reg_req_i.strb
-  ));
-
-  assign sva_l1_legal = int'(sva_l1_written) inside {[L1_LATENCY_MIN : L1_LATENCY_MAX]};
-  assign sva_window_legal = int'(sva_window_written[WINDOW_W-1:0]) +
-      int'(sva_window_written[WINDOW_FIELD_W-1:WINDOW_W]) <= MAX_WINDOW_SPAN;
-
-  assign sva_write = sva_hit && reg_req_i.write;
-  assign sva_write_l1 = sva_write && same_word(reg_req_i.addr, L1_LATENCY_ADDR);
-  assign sva_write_window = sva_write && same_word(reg_req_i.addr, READOUT_WINDOW_ADDR);
-
-  // Expected response
-  always_comb begin
-    sva_rsp       = '0;
-    sva_rsp.ready = sva_hit;
-    sva_rsp.error = sva_hit;
-    if (sva_write_l1) begin
-      sva_rsp.error = !sva_l1_legal;
-    end else if (sva_write_window) begin
-      sva_rsp.error = !sva_window_legal;
-    end else if (sva_hit && !reg_req_i.write) begin
-      sva_rsp.error = 1'b0;
-      if (same_word(reg_req_i.addr, RO_STATUS_ADDR)) begin
-        sva_rsp.rdata = REG_DATA_W'({busy_i, free_slots_i});
-      end else if (same_word(reg_req_i.addr, RO_LOST_ADDR)) begin
-        sva_rsp.rdata = sva_lost_q;
-      end else if (same_word(reg_req_i.addr, RO_EVENTS_ADDR)) begin
-        sva_rsp.rdata = sva_events_q;
-      end else if (same_word(reg_req_i.addr, L1_LATENCY_ADDR)) begin
-        sva_rsp.rdata = REG_DATA_W'(sva_l1_q);
-      end else if (same_word(reg_req_i.addr, READOUT_WINDOW_ADDR)) begin
-        sva_rsp.rdata = REG_DATA_W'(sva_window_q);
-      end else begin
-        sva_rsp.error = 1'b1;
-      end
-    end
-  end
-
-  // Reference registers and counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sva_lost_q          <= '0;
-      sva_events_q        <= '0;
-      sva_l1_q            <= SEQ_W'(L1_LATENCY_RESET);
-      sva_l1_active_q     <= SEQ_W'(L1_LATENCY_RESET);
-      sva_window_q        <= '0;
-      sva_window_active_q <= '0;
-      sva_refused_q       <= 1'b0;
-      sva_rsp_q           <= '0;
-    end else begin
-      sva_lost_q <= cnt_clear_i ? '0 : sva_lost_q + REG_DATA_W'(drop_i && (sva_lost_q != '1));
-      sva_events_q <= cnt_clear_i ? '0 :
-          sva_events_q + REG_DATA_W'(event_done_i && (sva_events_q != '1));
-      if (cfg_commit_i) begin
-        sva_l1_active_q     <= sva_l1_q;
-        sva_window_active_q <= sva_window_q;
-      end
-      if (sva_write_l1 && sva_l1_legal) begin
-        sva_l1_q <= sva_l1_written;
-      end
-      if (sva_write_window && sva_window_legal) begin
-        sva_window_q <= sva_window_written;
-      end
-      sva_refused_q <= sva_write && sva_rsp.error;
-      sva_rsp_q     <= sva_rsp;
-    end
-  end
-
-  // Each response answers the request of the cycle before
-  `DBK_ASSERT(rsp_answers_request_a, reg_rsp_o.ready == sva_rsp_q.ready, clk_i, rst_ni)
-  `DBK_ASSERT(rsp_matches_map_a,
-              (reg_rsp_o.error == sva_rsp_q.error) && (reg_rsp_o.rdata == sva_rsp_q.rdata), clk_i,
+  // One cycle per response, quiet otherwise
+  `DBK_ASSERT(rsp_one_cycle_a, rsp_q.ready |=> !rsp_q.ready || $past(access), clk_i, rst_ni)
+  `DBK_ASSERT(rsp_quiet_a, !rsp_q.ready |-> (rsp_q.error == 1'b0) && (rsp_q.rdata == '0), clk_i,
               rst_ni)
 
-  // A refused write changes nothing
-  `DBK_ASSERT(refused_write_kept_a, sva_refused_q |-> $stable({l1_shadow_q, window_shadow_q}),
+  // Only legal values are held
+  `DBK_ASSERT(l1_in_range_a,
+              (l1_shadow_q >= SEQ_W'(L1_LATENCY_MIN)) && (l1_shadow_q <= SEQ_W'(L1_LATENCY_MAX)),
               clk_i, rst_ni)
-
-  // Shadow and active registers follow legal writes and commits
-  `DBK_ASSERT(
-      config_matches_map_a,
-      {l1_shadow_q, window_shadow_q, l1_latency_o, post_o, pre_o} == {sva_l1_q, sva_window_q, sva_l1_active_q, sva_window_active_q},
-      clk_i, rst_ni)
-`endif
+  `DBK_ASSERT(window_in_range_a,
+              {1'b0, pre_o} + {1'b0, post_o} <= (WINDOW_W + 1)'(MAX_WINDOW_SPAN), clk_i, rst_ni)
 
 endmodule
