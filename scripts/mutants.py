@@ -323,7 +323,8 @@ def draw(args):
 # Mutated copies
 # ----------------------------------------------------------------------------
 def design_asserts_off(work):
-    """Empty the assertion macros of the copy's RTL. The testbench keeps its own."""
+    """Empty the assertion macros of the copy's RTL and of the reference checkers
+    bound into it. The testbench keeps its own."""
     header = work / "rtl" / "common" / "dbk_assert.svh"
     text = header.read_text()
     guard_end = text.rstrip().rfind("`endif")
@@ -333,7 +334,9 @@ def design_asserts_off(work):
                       + "`define DBK_ASSERT_OFF(name, prop, clk, rst_n)\n"
                       + "`define DBK_ASSERT_KNOWN_OFF(name, sig, clk, rst_n)\n\n"
                       + text[guard_end:])
-    for path in sorted((work / "rtl").rglob("*.sv")):
+    sources = sorted((work / "rtl").rglob("*.sv"))
+    sources += sorted((work / "dv" / "checkers").glob("*.sv"))
+    for path in sources:
         text = path.read_text()
         off = re.sub(r"`(DBK_ASSERT(?:_KNOWN)?)\(", r"`\1_OFF(", text)
         if off != text:
