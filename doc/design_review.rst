@@ -45,7 +45,7 @@ and the make target that covers it. Every finding has a covering test or run.
      - High
      - A reset of one clock domain alone leaves the other half of the register bridge handshake in its old state, so the next access completes with stale data or an abandoned write runs later.
      - Both resets are synchronized into both domains and clear the handshake state on both sides.
-     - unit-ctrl, top-resets, top-ctrl_resets, make formal (bridge, bounded at 43 steps)
+     - unit-ctrl, top-resets, top-ctrl_resets, top-spec_reset_core, top-spec_reset_access, top-spec_reset_apb, make formal (bridge, bounded at 43 steps)
    * - R4
      - High
      - One glitch on the crossing strobe shortens two crossing slots, drops a crossing and shifts the crossing counter.

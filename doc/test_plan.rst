@@ -474,6 +474,55 @@ test run with ``SEED=1``. ``top-prdata`` found that a write to a calibration
 word returned the stored word as PRDATA. The register bridge now clears PRDATA
 on every write, and the test passes.
 
+The resets of one clock domain alone are driven by the three tests below, each
+on the small build with the free ``pclk_i`` (7,330 ps against 2,778 ps). The
+two core reset tests log the setup cycle of every transfer in apb.log. A watch of the testbench
+checks ``out_valid_o``, ``ro_tvalid_o`` and ``busy_o`` at both edges of
+``clk_i`` during every core reset, so from half a cycle after the assertion,
+and fails any readout word offered while ``ro_tready_i`` is high. Another
+watch on ``pclk_i`` requires PSLVERR, PRDATA 0 and at most eight wait states
+of every access whose setup phase and access phase lie in a core reset. The
+reference model checks the same bound from apb.log and compares the first read
+after an abandoned write with the value before and after that write.
+
+.. table:: Reset tests
+
+   =========================  ==========================================================================
+   Make target                Scenario and testbench checks
+   =========================  ==========================================================================
+   ``top-spec_reset_core``    Core reset in RUNNING while frames flow and an event is part sent, once
+                              with the sink stalled, 14 events held and ``busy_o`` high, once with the
+                              sink ready in 40 % of cycles. During the reset the sink is ready and
+                              accepts arrive. The first access after each release, in its first
+                              ``pclk_i`` cycle, is a read of RO_STATUS (16 free) or a write of
+                              L1_LATENCY read back, then reset values, and each time a new run with
+                              random accepts whose frames and events the model compares
+   ``top-spec_reset_access``  23 accesses refused during a core reset in IDLE, writes of non-reset
+                              values to control, physics, spy and calibration registers, START, an
+                              arming and reads, and a last write of L1_LATENCY that ends just before
+                              the release. A read of L1_LATENCY in the first ``pclk_i`` cycle after
+                              the release, then every reset value and no run from the START. A
+                              second reset meets a write in flight, and a write in the first cycle
+                              after its release is served with PRDATA 0 and read back
+   ``top-spec_reset_apb``     APB resets in RUNNING with random accepts and the sink ready in half of
+                              the cycles, asserted and released between clock edges inside pclk_i
+                              cycle -1 (setup) to 10 of a write of OUT_SPY_CONFIG, a read of an
+                              output spy word, a refused write and a read of ID. The access in the
+                              first ``pclk_i`` cycle after each release has a response unlike the
+                              abandoned one and is checked. OUT_SPY_CONFIG reads the old or the new
+                              value, the old one when the reset came in the setup phase. Frames and
+                              events are compared throughout, then the configuration, lane states
+                              and counters and the readout counters are read back unchanged
+   =========================  ==========================================================================
+
+The three tests pass at ``SEED=1`` to ``SEED=3``. Every access refused during
+a core reset in ``top-spec_reset_access`` took exactly eight wait states, the
+limit of the specification, and a copy of the test with the limit set to seven
+fails. In ``top-spec_reset_apb`` 41 of 48 accesses were abandoned at each seed,
+and 7 or 8 of the 10 abandoned OUT_SPY_CONFIG writes took effect. The core
+resets of the testbench fall right after a rising edge of ``clk_i``, so no test
+asserts ``rst_ni`` between clock edges.
+
 6. Crossing Timing and Run-State Scenarios
 ==========================================
 
@@ -559,8 +608,10 @@ those listed in the last column.
                                           build)
    Core reset alone          Any          ``top-resets`` (default build),      Crossings in flight at the
                                           ``top-ctrl_resets``,                 reset, lanes that the release
-                                          ``top-playback_reset``               leaves undecided
-   APB reset alone           Any          ``top-resets`` (default build)       None
+                                          ``top-playback_reset``,              leaves undecided
+                                          ``top-spec_reset_core``
+   APB reset alone           Any          ``top-resets`` (default build),      None
+                                          ``top-spec_reset_apb``
    PLAYBACK set or cleared   Any          ``top-playback``,                    The relock span after the
                                           ``top-playback_default``,            clear
                                           ``top-playback_reset``

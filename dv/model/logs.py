@@ -35,6 +35,7 @@ class Transfer:
     setup: int
     line: int
     rdata: int = None
+    setup_logged: bool = False
 
 
 @dataclass
@@ -141,7 +142,8 @@ def read_apb(path, default_window):
             rdata = _hex(tokens[6], 8, where)
         elif not write and tokens[5] != "A":
             rdata = data
-        if len(tokens) == fields + 1:
+        setup_logged = len(tokens) == fields + 1
+        if setup_logged:
             setup = _dec(tokens[fields], where)
         else:
             setup = max(0, cycle - default_window)
@@ -154,7 +156,8 @@ def read_apb(path, default_window):
                      err=tokens[5],
                      setup=min(setup, cycle),
                      line=number,
-                     rdata=rdata))
+                     rdata=rdata,
+                     setup_logged=setup_logged))
     return transfers
 
 

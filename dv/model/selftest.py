@@ -597,6 +597,37 @@ def test_writes_met_copy():
            [(low, high) for low, high, _ in timeline.epochs[0].exclusions], [(18, 129)])
 
 
+def test_reset_transfers():
+    def access(line, setup, cycle, addr, data, write=False, err="1", logged=True):
+        return Transfer(cycle=cycle, write=write, addr=addr, data=data, strb=0xF if write else 0,
+                        err=err, setup=setup, line=line, rdata=0 if write else None,
+                        setup_logged=logged)
+
+    # Eight wait states of a 7330 ps pclk are 24 core cycles from the setup edge
+    strobes = [100 + 9 * i for i in range(40)]
+    transfers = [access(1, 520, 544, 0x00000, 0),
+                 access(2, 560, 585, 0x0100C, 0, write=True),
+                 access(3, 600, 640, 0x00000, 0, logged=False)]
+    logs = timing_logs(strobes, transfers, 900)
+    logs.resets += [(500, "core", "assert"), (700, "core", "release")]
+    logs.meta = {"pclk_period_ps": "7330", "clk_period_ps": "2778"}
+    timeline = Timeline(small_build(), logs)
+    timeline.run()
+    expect("an access in the core reset past eight wait states is caught",
+           [t.line for t, _ in timeline.apb_mismatches], [2])
+
+    # An abandoned OUT_SPY_CONFIG write reads back old or new, and then stays as read
+    transfers = [access(1, 150, 170, 0x0020C, 0x51, write=True, err="A"),
+                 access(2, 180, 200, 0x0020C, 0x51, err="0"),
+                 access(3, 210, 230, 0x0020C, 0x51, err="0"),
+                 access(4, 240, 260, 0x0020C, 0x77, write=True, err="A"),
+                 access(5, 270, 290, 0x0020C, 0x33, err="0")]
+    timeline = Timeline(small_build(), timing_logs(strobes, transfers, 900))
+    timeline.run()
+    expect("abandoned write read back whole, then a value neither old nor new is caught",
+           [t.line for t, _ in timeline.apb_mismatches], [5])
+
+
 def test_close_accepts():
     build = small_build()
     physics = PhysicsSet(build)
@@ -877,6 +908,7 @@ def main():
     test_spy_memory()
     test_timeline()
     test_writes_met_copy()
+    test_reset_transfers()
     test_close_accepts()
     test_checker()
     for text in failures:

@@ -44,6 +44,10 @@ LOCK_ONLY = {"LOCK_GOOD", "LOCK_BAD"}
 ALIGN_ONLY = LOCK_ONLY | {"ALIGN_LATENCY", "LANE_ENABLE0", "LANE_ENABLE1"}
 RULE_RESET = "in flight at a core reset (phase 0 within 100 cycles before the assertion)"
 
+# An access while the core is in reset ends with PSLVERR after at most this many
+# wait states (Dubreka-CJT Interface, section 2.2)
+RESET_WAIT_STATES = 8
+
 
 @dataclass
 class Crossing:
@@ -183,12 +187,28 @@ class Timeline:
                 self.apb_mismatches.append(
                     (transfer, f"read data 00000000 on a write, seen {transfer.rdata:08x}"))
 
+    def reset_cycles(self):
+        """Most core cycles from the setup edge to PREADY of an access in the core reset."""
+        try:
+            pclk = int(self.logs.meta["pclk_period_ps"])
+            clk = int(self.logs.meta["clk_period_ps"])
+        except (KeyError, ValueError):
+            return None
+        if clk <= 0:
+            return None
+        return -(-(RESET_WAIT_STATES + 1) * pclk // clk)
+
     def reset_transfer(self, transfer):
         """An access while the core is in reset completes with PSLVERR."""
         if transfer.err == "A" or not self.in_reset(transfer.setup):
             self.apb_unchecked += 1
             return
         self.apb_checked += 1
+        bound = self.reset_cycles()
+        if transfer.setup_logged and bound is not None and transfer.cycle - transfer.setup > bound:
+            self.apb_mismatches.append(
+                (transfer, f"PREADY within {bound} cycles of the setup phase (eight wait "
+                 f"states) while the core is in reset"))
         if transfer.err != "1":
             self.apb_mismatches.append((transfer, "PSLVERR expected while the core is in reset"))
         elif not transfer.write and transfer.data != 0:
@@ -208,6 +228,7 @@ class Timeline:
         epoch.state_changes = self.state_changes
         self.copied = False
         self.uncertain_keys = set()
+        self.abandoned = {}
         self.pending = []
         self.boundaries = []
         self.alternative = None
@@ -449,6 +470,10 @@ class Timeline:
                     self.apb_mismatches.append((transfer, text + " expected in SPY_STATUS"))
                 return
             value = regs.read_value(transfer.addr)
+            allowed = self.abandoned.get(transfer.addr & ~3)
+            if allowed is not None and (kind, key) in self.uncertain_keys:
+                self.abandoned_read(transfer, kind, key, allowed)
+                return
             if value is None or (kind, key) in self.uncertain_keys:
                 return
             if value != transfer.data:
@@ -478,6 +503,9 @@ class Timeline:
             apply = outcomes.get("0") or outcomes.get("?")
             if apply is not None:
                 self.uncertain_keys.add((kind, key))
+                word = transfer.addr & ~3
+                self.abandoned[word] = (self.abandoned.get(word, set())
+                                        | self.abandoned_values(transfer.addr, apply))
             return
 
         if "?" in outcomes:
@@ -495,6 +523,7 @@ class Timeline:
             return
 
         self.uncertain_keys.discard((kind, key))
+        self.abandoned.pop(transfer.addr & ~3, None)
         if kind in ("scalar", "cal", "trig") and apply is not None:
             before = regs.shadow.copy()
             apply()
@@ -528,6 +557,34 @@ class Timeline:
                 self.uncertain_states.append((low, high))
                 if met:
                     self.uncertain_states.append((met[-1], met[-1] + orbit_cycles))
+
+    def abandoned_values(self, addr, apply):
+        """Read-back values that an abandoned write can leave, without it and with it."""
+        regs = self.regs
+        control = dict(regs.control)
+        shadow = regs.shadow.copy()
+        values = {regs.read_value(addr)}
+        apply()
+        values.add(regs.read_value(addr))
+        regs.control = control
+        regs.shadow = shadow
+        return values
+
+    def abandoned_read(self, transfer, kind, key, allowed):
+        """The first read after an abandoned write sees it either whole or not at all.
+
+        A control register then keeps the value read. A physics register stays undecided
+        until written again, because a copy may already have taken either value.
+        """
+        if transfer.data not in allowed:
+            wanted = "/".join(f"{v:08x}" for v in sorted(allowed))
+            self.apb_mismatches.append((transfer, f"read data {wanted} expected after an "
+                                        f"abandoned write"))
+            return
+        if kind == "control_rw":
+            self.regs.control[key] = transfer.data
+            self.uncertain_keys.discard((kind, key))
+            self.abandoned.pop(transfer.addr & ~3, None)
 
     def length_write(self, transfer, apply):
         """ORBIT_LENGTH acts from the first crossing after the cycle it reaches its register.

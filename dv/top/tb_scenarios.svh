@@ -775,3 +775,4 @@ endtask
 `include "tb_scen_timing_move.svh"
 `include "tb_scen_align_faults.svh"
 `include "tb_scen_spec.svh"
+`include "tb_scen_reset.svh"

@@ -330,6 +330,7 @@ module tb_top;
         if (!test_known) test_known = scenario.timing_move_test_cycles(test_name, max_cycles);
         if (!test_known) test_known = scenario.align_faults_test_cycles(test_name, max_cycles);
         if (!test_known) test_known = scenario.spec_test_cycles(test_name, max_cycles);
+        if (!test_known) test_known = scenario.reset_test_cycles(test_name, max_cycles);
         if (!test_known) begin
           fail($sformatf("unknown test %s", test_name));
           max_cycles = 0;
@@ -364,6 +365,7 @@ module tb_top;
         if (!handled) scenario.run_timing_move_test(test_name, handled);
         if (!handled) scenario.run_align_faults_test(test_name, handled);
         if (!handled) scenario.run_spec_test(test_name, handled);
+        if (!handled) scenario.run_reset_test(test_name, handled);
         if (!handled) scenario.run_ctrl_test(test_name);
       end
     endcase

@@ -21,6 +21,7 @@ TOP_TEST_NAMES += phase_move_run run_edge_accept orbit_length_phase
 TOP_TEST_NAMES += relock_lower_counts align_latency_change align_latency_counters
 TOP_TEST_NAMES += align_faults align_playback
 TOP_TEST_NAMES += spec_registers spec_ecr spec_busy spec_dropped
+TOP_TEST_NAMES += spec_reset_core spec_reset_access spec_reset_apb
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
@@ -68,6 +69,9 @@ TOP_CONFIG_spec_registers         := small
 TOP_CONFIG_spec_ecr               := small
 TOP_CONFIG_spec_busy              := small
 TOP_CONFIG_spec_dropped           := small
+TOP_CONFIG_spec_reset_core        := small
+TOP_CONFIG_spec_reset_access      := small
+TOP_CONFIG_spec_reset_apb         := small
 
 .PHONY: top-build $(TOP_TESTS)
 
