@@ -192,12 +192,12 @@ reset, except for the core-reset cause itself.
 4. Top-Level Corner Scenario
 ============================
 
-The scenario ``corners`` (make target ``top-corners``) drives the data-path
-corners of the requirements in one run. During the run the PHY model holds
-fifteen directed tower arrays for four crossings each, one pattern in each
-array, in the order below. Positions are written for the 16 x 32 core and
-scaled to the core height and width of the build, so the scenario runs on
-every build.
+The scenario ``corners`` (make targets ``top-corners`` and, on the small
+build, ``top-corners_small``) drives the data-path corners of the requirements
+in one run. During the run the PHY model holds fifteen directed tower arrays
+for four crossings each, one pattern in each array, in the order below.
+Positions are written for the 16 x 32 core and scaled to the core height and
+width of the build, so the scenario runs on every build.
 
 * three plateaus of equal towers (a 5x5 EM block, a 2x2 EM block and a 3x3
   block of both layers), each of which must give exactly one cluster and one jet;
@@ -208,19 +208,48 @@ every build.
   core, one on each side, whose centre 3x3 sum beats every other sum of its jet
   window, so the neighbouring chip reports a jet there and this block must not;
 * single saturated EM and hadronic towers in the core;
-* every tower saturated in both layers, which clamps every sum.
+* every tower of the enabled lanes saturated in both layers, which sets the
+  ET, Ex and Ey flags.
+
+One lane is disabled for the whole run. It is chosen from the tower map
+(Dubreka-CJT Interface, section 4.2) so that it carries no tower of the first
+fourteen patterns, and a lane whose 27 slots all hold towers and that carries
+core towers is preferred. On the small build and on the swept builds with
+12 x 12 and 16 x 4 cores every lane with core towers carries a directed
+tower, so a lane of halo towers is disabled there.
+
+The reference model checks that each pattern reached the compared frames.
+The testbench writes one line per pattern to ``cases.log``, with the
+crossings that surely carry it, its towers and a rule, and the reference
+model fails the run unless every one of these crossings was compared, the
+towers of its enabled lanes are exactly those of the pattern, and the
+objects that the model finds meet the rule. The rules are listed below.
+
+.. table:: Rules of the directed patterns
+
+   ==============  ========  ==================================================
+   Rule            Patterns  Objects and flags required
+   ==============  ========  ==================================================
+   ``one_each``    0 to 2    Exactly one cluster and exactly one jet
+   ``no_cluster``  3 to 6    No cluster
+   ``no_object``   7 to 11   No cluster and no jet
+   ``sat_object``  12, 13    A cluster or jet with its sat bit set
+   ``sat_sums``    14        ET, Ex and Ey flags set
+   ==============  ========  ==================================================
+
+The check prints one ``case`` line per pattern with the data BCN and cycle of
+its first crossing and the clusters and jets of that crossing's frame.
 
 Random crossings follow, with a CRC error on LOCK_BAD consecutive frames of
-one lane (loss of lock and relock), single marker, crossing-number and CRC
-errors on three other lanes, and one disabled lane. These six lanes are
-spread over the lanes that carry core towers under the tower map
-(Dubreka-CJT Interface, section 4.2), and a build with fewer such lanes adds
-the other lanes whose 27 slots all hold towers. A slip of three words on a
-lane at the largest skew leaves that lane late, so that every read finds its
-frame half received, until its frames are lost for six crossings and resume
-at the skew before the slip. Two accepts are timed so that their
-three-crossing windows cross the 512-row wrap of the latency buffer. Accepts
-also arrive at random throughout. The reference model checks every output
+one lane (loss of lock and relock), and single marker, crossing-number and
+CRC errors on three other lanes. These five lanes are spread over the lanes
+that carry core towers under the tower map, leaving out the disabled lane,
+and a build with fewer such lanes adds the other lanes whose 27 slots all
+hold towers. A slip of three words on a lane at the largest skew leaves that
+lane late, so that every read finds its frame half received, until its frames
+are lost for six crossings and resume at the skew before the slip. Two
+accepts are timed so that their three-crossing windows cross the 512-row wrap
+of the latency buffer. Accepts also arrive at random throughout. The reference model checks every output
 frame and event.
 
 The stimulus leaves no lane counter to chance, so the testbench expects all

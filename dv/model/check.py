@@ -11,6 +11,7 @@ from collections import Counter
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from cases import CASE_LOG, CASE_META, CaseCheck, read_cases
 from config import CROSSING_CYCLES, LATENCY_LIMIT, Build
 from counters import CounterCheck
 from frames import frame_failed_mask, frame_label, output_field, output_frame, record_words
@@ -85,6 +86,7 @@ class Checker:
         self.towers = None
         self.collect_towers = False
         self.tower_arrays = {}
+        self.directed = None
         self.follows = []
 
     def case(self, crossing, field, expected, seen):
@@ -260,6 +262,8 @@ class Checker:
             placed.add(frame_cycle)
             self.frames_compared += 1
             compared_ht[crossing.index] = result.sums.ht
+            if self.directed is not None:
+                self.directed.record(crossing, words, failed, result)
             for index, (want, got) in enumerate(zip(expected, observed)):
                 if want != got:
                     lane, word = divmod(index, 9)
@@ -808,6 +812,17 @@ class Checker:
                 if not os.path.isfile(path):
                     raise LogError(f"missing log file: {TOWER_LOG}")
                 self.towers = TowerCheck(self.build, read_towers(path, self.build))
+            if CASE_META in self.logs.meta:
+                path = os.path.join(self.rundir, CASE_LOG)
+                if not os.path.isfile(path):
+                    raise LogError(f"missing log file: {CASE_LOG}")
+                cases = read_cases(path, self.build)
+                if str(len(cases)) != self.logs.meta[CASE_META]:
+                    raise LogError(f"{CASE_LOG} holds {len(cases)} cases, meta.txt "
+                                   f"{self.logs.meta[CASE_META]}")
+                self.directed = CaseCheck(self.build, cases)
+            elif self.logs.meta.get("test", "").startswith("corners"):
+                raise LogError(f"the corner scenario wrote no {CASE_META} line to meta.txt")
         except (LogError, ValueError, OSError) as error:
             self.failures.append(str(error))
             return self.report(None, None, None)
@@ -846,6 +861,9 @@ class Checker:
             if arming.accesses and not arming.checked:
                 self.failures.append(f"{arming.spy}put spy window read after the arming in "
                                      f"cycle {arming.high} was not checked")
+
+        if self.directed is not None:
+            self.directed.check(timeline.epochs)
 
         readout = ReadoutCheck(self.records)
         self.readout = readout
@@ -969,6 +987,10 @@ class Checker:
             for case in readout.cases:
                 self.case(*case)
             self.mismatches += max(0, readout.failures - len(readout.cases))
+            if self.directed is not None:
+                for line in self.directed.lines:
+                    print(f"case       {line}")
+                self.failures += self.directed.failures
 
         if timeline is not None and self.frames_compared == 0:
             self.failures.append("no output frame was compared")

@@ -8,19 +8,21 @@ import shutil
 import subprocess
 import sys
 import tempfile
+from types import SimpleNamespace
 
 import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
-from config import ET_SAT, HALO, Build, PhysicsSet
+from cases import CaseCheck, DirectedCase, read_cases
+from config import ET_SAT, HALO, TOWERS_PER_LANE, Build, PhysicsSet
 from counters import CounterCheck
 from independent import IndependentCheck
 from frames import (crc16_bits, frame_crc_field, link_crc, link_crc_payload,
                     make_link_frame, object_word, output_frame, record_words)
 from links import STATUS_CRC, STATUS_GOOD, STATUS_MARKER, STATUS_UNLOCKED, Lane
-from logs import RunLogs, Transfer
+from logs import LogError, RunLogs, Transfer
 from readout import ReadoutCheck
 from spy import SKIP_RESET, Arming, Session, SpyCheck, SpyTracker, played_words
 from timing import Epoch, Timeline
@@ -273,6 +275,47 @@ def test_lane():
                       STATUS_MARKER, STATUS_GOOD])
     expect("frame of a CRC error delivered as received", delivered[4], tuple(frames[4]))
     expect("frame of a marker error delivered as received", delivered[5], tuple(frames[5]))
+
+
+# ----------------------------------------------------------------------------
+# Directed cases
+# ----------------------------------------------------------------------------
+def test_cases():
+    build = small_build()
+    physics = PhysicsSet(build)
+    plateau = {(5, 5): (40, 0), (5, 6): (40, 0), (6, 5): (40, 0), (6, 6): (40, 0)}
+    slots = [(0, 0)] * (build.num_lanes * TOWERS_PER_LANE)
+    for (eta, phi), value in plateau.items():
+        slots[phi * build.eta + eta] = value
+    words = [make_link_frame(slots[TOWERS_PER_LANE * lane:TOWERS_PER_LANE * (lane + 1)], 0)
+             for lane in range(build.num_lanes)]
+    plateau_lane = (5 * build.eta + 5) // TOWERS_PER_LANE
+
+    def run(rule, failed=0, towers=plateau, last=104):
+        check = CaseCheck(build, [DirectedCase(96, last, "plateau", rule, towers, 1)])
+        crossings = [SimpleNamespace(cycle=100, data_bcn=1, data_orbit=2),
+                     SimpleNamespace(cycle=109, data_bcn=2, data_orbit=2)]
+        check.record(crossings[0], words, failed, process_crossing(build, physics, words, failed))
+        check.check([SimpleNamespace(crossings=crossings)])
+        return check.failures
+
+    expect("2x2 plateau on live lanes meets one_each", run("one_each"), [])
+    expect("2x2 plateau breaks no_object", len(run("no_object")), 1)
+    expect("directed tower on a failed lane is caught",
+           any("which failed" in text for text in run("one_each", 1 << plateau_lane)), True)
+    expect("tower missing from the case is caught",
+           len(run("one_each", towers=dict(list(plateau.items())[1:]))), 1)
+    expect("crossing of the window that was not compared is caught",
+           any("not compared" in text for text in run("one_each", last=110)), True)
+
+    with tempfile.NamedTemporaryFile("w", suffix=".log", delete=False) as handle:
+        handle.write("96 104 plateau many 5:5:40:0\n")
+    try:
+        read_cases(handle.name, build)
+        expect("unknown rule in cases.log stops the check", "read", "LogError")
+    except LogError:
+        expect("unknown rule in cases.log stops the check", "LogError", "LogError")
+    os.remove(handle.name)
 
 
 # ----------------------------------------------------------------------------
@@ -902,6 +945,7 @@ def main():
     test_ex_ey_clamp()
     test_layout()
     test_lane()
+    test_cases()
     test_independent()
     test_counters()
     test_spy()

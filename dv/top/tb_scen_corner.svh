@@ -46,6 +46,7 @@ endfunction
 // into the windows of another on a small core
 localparam int CORNER_STEPS = 15;
 localparam int CORNER_HOLD = 4;
+localparam int CORNER_ALL_STEP = CORNER_STEPS - 1;
 
 function automatic void corner_pattern(int step);
   corner_clear();
@@ -96,6 +97,84 @@ function automatic void corner_pattern(int step);
     end
     default: corner_block(0, 0, ETA, PHI, '1, '1);
   endcase
+endfunction
+
+// Case name and the rule that the reference model applies to its own objects
+function automatic string corner_case_name(int step);
+  case (step)
+    0:       return "plateau_em_5x5 one_each";
+    1:       return "plateau_em_2x2 one_each";
+    2:       return "plateau_3x3 one_each";
+    3:       return "eg_halo_above no_cluster";
+    4:       return "eg_halo_below no_cluster";
+    5:       return "eg_halo_left no_cluster";
+    6:       return "eg_halo_right no_cluster";
+    7:       return "had_halo_above no_object";
+    8:       return "jet_halo_above no_object";
+    9:       return "jet_halo_below no_object";
+    10:      return "jet_halo_left no_object";
+    11:      return "jet_halo_right no_object";
+    12:      return "sat_single sat_object";
+    13:      return "sat_cluster sat_object";
+    default: return "sat_all sat_sums";
+  endcase
+endfunction
+
+function automatic int corner_tower_lane(int eta, int phi);
+  return (phi * ETA + eta) / TOWERS_PER_LANE;
+endfunction
+
+// Disabled lane, chosen from the tower map so that it carries no tower of the
+// directed patterns. The last pattern saturates every tower and is left out.
+// Full lanes with core towers are preferred, then other full lanes.
+function automatic int corner_free_lane();
+  bit used[NUM_LANES];
+  int rank;
+  int best;
+  int choice;
+  for (int lane = 0; lane < NUM_LANES; lane++) used[lane] = 0;
+  for (int step = 0; step < CORNER_ALL_STEP; step++) begin
+    corner_pattern(step);
+    for (int eta = 0; eta < ETA; eta++) begin
+      for (int phi = 0; phi < PHI; phi++) begin
+        if (phy.em[eta][phi] != 0 || phy.had[eta][phi] != 0) used[corner_tower_lane(eta, phi)] = 1;
+      end
+    end
+  end
+  corner_clear();
+
+  best   = -1;
+  choice = -1;
+  for (int lane = 0; lane < NUM_LANES; lane++) begin
+    if (used[lane]) continue;
+    rank = 0;
+    if (TOWERS_PER_LANE * (lane + 1) <= NUM_TOWERS) rank = lane_core_towers(lane) > 0 ? 2 : 1;
+    if (rank > best) begin
+      best   = rank;
+      choice = lane;
+    end
+  end
+  if (choice < 0) fail("every lane carries a tower of a directed pattern");
+  return choice;
+endfunction
+
+// One line of cases.log: the phase-0 cycles of the crossings that surely carry
+// the pattern, its name and rule, then every directed tower as eta:phi:em:had.
+// The towers of the disabled lane are left out of the last pattern.
+int corner_case_fd;
+int corner_cases;
+
+function automatic void corner_log_case(int step, longint from, longint to, int disabled_lane);
+  $fwrite(corner_case_fd, "%0d %0d %s", from, to, corner_case_name(step));
+  for (int eta = 0; eta < ETA; eta++) begin
+    for (int phi = 0; phi < PHI; phi++) begin
+      if (phy.em[eta][phi] == 0 && phy.had[eta][phi] == 0) continue;
+      if (step == CORNER_ALL_STEP && corner_tower_lane(eta, phi) == disabled_lane) continue;
+      $fwrite(corner_case_fd, " %0d:%0d:%0d:%0d", eta, phi, phy.em[eta][phi], phy.had[eta][phi]);
+    end
+  end
+  $fwrite(corner_case_fd, "\n");
+  corner_cases++;
 endfunction
 
 // Accept whose readout window crosses the 512-row wrap of the latency buffer
@@ -280,18 +359,27 @@ task automatic test_corners();
   longint loss_lock;
   longint at;
   longint record_end;
+  longint pattern_cycle;
   frame_t frame;
 
+  disabled_lane = corner_free_lane();
+  if (disabled_lane < 0) return;
   pick_fault_lanes(6, lanes);
   if (lanes.size() < 6) return;
-  late_lane     = lanes[0];
-  relock_lane   = lanes[1];
-  disabled_lane = lanes[2];
-  marker_lane   = lanes[3];
-  bcn_lane      = lanes[4];
-  crc_lane      = lanes[5];
-  late_slip     = 3;
-  relock_skew   = 16;
+  for (int k = 0; k < lanes.size(); k++) begin
+    if (lanes[k] == disabled_lane) begin
+      lanes.delete(k);
+      break;
+    end
+  end
+  if (lanes.size() == 6) lanes.delete(2);
+  late_lane   = lanes[0];
+  relock_lane = lanes[1];
+  marker_lane = lanes[2];
+  bcn_lane    = lanes[3];
+  crc_lane    = lanes[4];
+  late_slip   = 3;
+  relock_skew = 16;
   note($sformatf(
        "late lane %0d, relock lane %0d, lane %0d disabled, marker lane %0d, BCN lane %0d, CRC lane %0d",
        late_lane,
@@ -316,13 +404,21 @@ task automatic test_corners();
   timing.accept_denominator = 12;
   timing.accepts_on         = 1;
 
-  // Directed tower patterns
-  phy.hold_towers           = 1;
+  // Directed tower patterns. A pattern written in cycle x is certain to be in
+  // the frames of crossings whose phase-0 cycle is from x + 2 up to the cycle
+  // before the next write, because the PHY model may build frames for the
+  // next cycle before or after the write in the same clock edge.
+  corner_case_fd            = $fopen({out_dir, "/cases.log"}, "w");
+  if (corner_case_fd == 0) fail("cannot open cases.log");
+  phy.hold_towers = 1;
   for (int step = 0; step < CORNER_STEPS; step++) begin
     corner_pattern(step);
+    pattern_cycle = cycle;
     wait_crossings(CORNER_HOLD);
+    corner_log_case(step, pattern_cycle + 2, cycle - 1, disabled_lane);
   end
   phy.hold_towers = 0;
+  $fclose(corner_case_fd);
 
   // The misframed tag 0xA5 of the late lane and the tag of the BCN lane with
   // bit 7 flipped must never be an expected crossing number

@@ -16,7 +16,7 @@ TOP_TEST_NAMES := smoke lanes bcn_offset readout derand_full timing resets accur
                   ctrl_states ctrl_flywheel ctrl_resets spy playback corners
 TOP_TEST_NAMES += spy_default playback_default playback_reset spy_overwrite spy_crc_lane \
                   spy_arming prdata relock_verify relock_lower esums_clamp
-TOP_TEST_NAMES += spy_marker_lane esums_clamp_small
+TOP_TEST_NAMES += spy_marker_lane esums_clamp_small corners_small
 TOP_TEST_NAMES += phase_move_run run_edge_accept orbit_length_phase
 TOP_TEST_NAMES += relock_lower_counts align_latency_change align_latency_counters
 TOP_TEST_NAMES += align_faults align_playback
@@ -42,6 +42,8 @@ TOP_CONFIG_playback      := small
 TOP_ARGS_timing     := +pclk_same
 TOP_ARGS_small      := +tower_log
 TOP_ARGS_corners    := +tower_log
+TOP_CONFIG_corners_small := small
+TOP_ARGS_corners_small   := +tower_log
 TOP_ARGS_playback   := +pclk_same
 TOP_CONFIG_playback_reset := small
 TOP_CONFIG_spy_overwrite  := small
