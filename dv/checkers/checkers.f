@@ -8,3 +8,7 @@ dv/checkers/dbk_jet_seed_flag_chk.sv
 dv/checkers/dbk_jet_cand_chk.sv
 dv/checkers/dbk_readout_regs_chk.sv
 dv/checkers/dbk_readout_chk.sv
+dv/checkers/dbk_lane_rx_chk.sv
+dv/checkers/dbk_timing_chk.sv
+dv/checkers/dbk_apb_slave_chk.sv
+dv/checkers/dbk_reg_master_chk.sv

@@ -19,9 +19,6 @@ module fv_lane_slots
     input logic                        cnt_clear_i
 );
 
-  localparam int STAMP_W = 8;
-  localparam int KEEP_SPAN = NUM_SLOTS - 1;
-
   // ==========================================================================
   // Reset and constant settings
   // ==========================================================================
@@ -77,61 +74,29 @@ module fv_lane_slots
   // ==========================================================================
   // Reference: kept frames with their keep order
   // ==========================================================================
-  // Frames are identified by the slot that holds them. Keep, delivery and
-  // leaving LOCKED are taken from the design; which frames stay held, and
-  // their order, follow the specification.
-  logic                  keep;
-  logic                  complete_locked;
-  logic                  leave;
+  // The model is the lane checker that dv/checkers binds into every lane
+  // receiver. It takes keep, delivery and leaving LOCKED from the design and
+  // follows the specification for which frames stay held and in which order.
+  // Frames are identified by the slot that holds them.
+  localparam int STAMP_W = 8;
+
   logic                  deliver;
   logic [SLOT_IDX_W-1:0] write_slot;
   logic [SLOT_IDX_W-1:0] sel_slot;
-  logic [   STAMP_W-1:0] kept_q;
   logic [ NUM_SLOTS-1:0] alive_q;
-  logic [   STAMP_W-1:0] stamp_q         [NUM_SLOTS];
-  logic [     TAG_W-1:0] tag_q           [NUM_SLOTS];
+  logic [     TAG_W-1:0] tag_q      [NUM_SLOTS];
   logic [ NUM_SLOTS-1:0] dying;
   logic [ NUM_SLOTS-1:0] match;
-  logic [   STAMP_W-1:0] age             [NUM_SLOTS];
+  logic [   STAMP_W-1:0] age        [NUM_SLOTS];
 
-  assign complete_locked = u_dut.frame_end && (state == LANE_LOCKED);
-  assign leave           = u_dut.leave_locked;
-  assign keep            = u_dut.keep_frame && !leave;
-  assign deliver         = u_dut.deliver;
-  assign write_slot      = u_dut.wslot_q;
-  assign sel_slot        = u_dut.sel_slot;
-
-  always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      age[slot]   = kept_q - stamp_q[slot];
-      dying[slot] = complete_locked && alive_q[slot] && (age[slot] == STAMP_W'(KEEP_SPAN));
-      match[slot] = alive_q[slot] && (tag_q[slot] == expected_i) && !dying[slot];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (init_q) begin
-      kept_q  <= '0;
-      alive_q <= '0;
-    end else if (leave) begin
-      alive_q <= '0;
-    end else begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (keep && (age[slot] == STAMP_W'(KEEP_SPAN))) begin
-          alive_q[slot] <= 1'b0;
-        end
-      end
-      if (deliver) begin
-        alive_q[sel_slot] <= 1'b0;
-      end
-      if (keep) begin
-        alive_q[write_slot] <= 1'b1;
-        stamp_q[write_slot] <= kept_q;
-        tag_q[write_slot]   <= u_dut.tag_q;
-        kept_q              <= kept_q + 1'b1;
-      end
-    end
-  end
+  assign deliver    = u_dut.deliver;
+  assign write_slot = u_dut.wslot_q;
+  assign sel_slot   = u_dut.sel_slot;
+  assign alive_q    = u_dut.u_lane_rx_chk.alive_q;
+  assign tag_q      = u_dut.u_lane_rx_chk.held_tag_q;
+  assign dying      = u_dut.u_lane_rx_chk.dying;
+  assign match      = u_dut.u_lane_rx_chk.match;
+  assign age        = u_dut.u_lane_rx_chk.age;
 
   // ==========================================================================
   // Properties

@@ -230,31 +230,7 @@ module dbk_apb_slave
               !quiet && (ack_q != ack_seen_q) |-> state_q == APB_WAIT, pclk_i, prst_ni)
   `DBK_ASSERT_KNOWN(apb_ready_known_a, pready_o, pclk_i, prst_ni)
   `DBK_ASSERT_KNOWN(apb_error_known_a, pslverr_o, pclk_i, prst_ni)
-
-  // --------------------------------------------------------------------------
-  // One response per access, as proved in dv/formal
-  // --------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  localparam int SVA_WAIT_LIMIT = 256;
-  localparam int SVA_WAIT_W = $clog2(SVA_WAIT_LIMIT + 1);
-
-  logic [SVA_WAIT_W-1:0] sva_wait_q;
-
-  // Pclk cycles of the access so far. The limit leaves room for slow units
-  // behind the register bus.
-  always_ff @(posedge pclk_i or negedge prst_ni) begin
-    if (!prst_ni) begin
-      sva_wait_q <= '0;
-    end else if (!(psel_i && penable_i) || pready_q) begin
-      sva_wait_q <= '0;
-    end else if (sva_wait_q != SVA_WAIT_W'(SVA_WAIT_LIMIT)) begin
-      sva_wait_q <= sva_wait_q + 1'b1;
-    end
-  end
-
-  `DBK_ASSERT(bridge_response_bounded_a, sva_wait_q < SVA_WAIT_W'(SVA_WAIT_LIMIT), pclk_i, prst_ni)
   `DBK_ASSERT(bridge_response_in_wait_a, pready_d && !pslverr_d |-> (state_q == APB_WAIT), pclk_i,
               prst_ni)
-`endif
 
 endmodule

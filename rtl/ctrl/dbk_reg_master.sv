@@ -224,31 +224,12 @@ module dbk_reg_master
                                    (bus_q.strb), clk_i, rst_ni)
   `DBK_ASSERT(bridge_ack_once_per_access_a,
               ack_q != $past(ack_q) |-> $past(state_q) == MST_RESPOND, clk_i, rst_ni)
+  `DBK_ASSERT(bridge_request_after_flip_a,
+              (state_q == MST_IDLE) && (state_d == MST_DECODE) |-> !quiet && (req_q != req_seen_q),
+              clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(bus_valid_known_a, bus_q.valid, clk_i, rst_ni)
 
   `DBK_COVER(bridge_abandoned_c, state_q == MST_RESPOND && abandon_q, clk_i, rst_ni)
   `DBK_COVER(bridge_refused_c, state_q == MST_DECODE && refused, clk_i, rst_ni)
-
-  // --------------------------------------------------------------------------
-  // One access in flight, as proved in dv/formal
-  // --------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  logic sva_in_flight_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sva_in_flight_q <= 1'b0;
-    end else if (bus_q.valid) begin
-      sva_in_flight_q <= 1'b1;
-    end else if (rsp_q.ready) begin
-      sva_in_flight_q <= 1'b0;
-    end
-  end
-
-  `DBK_ASSERT(bridge_one_in_flight_a, bus_q.valid |-> !sva_in_flight_q, clk_i, rst_ni)
-  `DBK_ASSERT(bridge_request_after_flip_a,
-              (state_q == MST_IDLE) && (state_d == MST_DECODE) |-> !quiet && (req_q != req_seen_q),
-              clk_i, rst_ni)
-`endif
 
 endmodule

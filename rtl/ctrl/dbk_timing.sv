@@ -391,48 +391,11 @@ module dbk_timing
   `DBK_COVER(timing_orbit_confirmed_c, xing_start && orbit_confirm, clk_i, rst_ni)
   `DBK_COVER(timing_accept_reset_marker_c, accept && ecr_q && marker, clk_i, rst_ni)
 
-  // --------------------------------------------------------------------------
-  // Flywheel, as proved in dv/formal
-  // --------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  logic [PHASE_W-1:0] sva_since_q;
-  logic               sva_cand_valid_q;
-  logic [  BCN_W-1:0] sva_cand_bcn_q;
-  logic               sva_marker_move;
-
-  // Position of the last off-position orbit marker
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sva_since_q      <= '0;
-      sva_cand_valid_q <= 1'b0;
-      sva_cand_bcn_q   <= '0;
-    end else begin
-      sva_since_q <= xing_start ? '0 : ((sva_since_q == '1) ? sva_since_q : sva_since_q + 1'b1);
-      if (marker_unexpected) begin
-        sva_cand_valid_q <= 1'b1;
-        sva_cand_bcn_q   <= bcn_next_q;
-      end
-    end
-  end
-
-  assign sva_marker_move = marker && (!orbit_locked_q || confirm_single_q
-                                      || (sva_cand_valid_q && (sva_cand_bcn_q == bcn_next_q)));
-
-  // A crossing starts every nine cycles, and off schedule only on a strobe
-  // that had a strobe at the same position one crossing earlier
-  `DBK_ASSERT(xing_every_nine_a, phase_locked_q && !xing_start |-> (sva_since_q < LAST_PHASE),
-              clk_i, rst_ni)
+  // Flywheel moves
   `DBK_ASSERT(
       single_strobe_holds_phase_a,
       xing_start && phase_locked_q && (phase_q != '0) && !confirm_single_q |-> strobe_q && $past
       (strobe_q, CROSSING_CYCLES), clk_i, rst_ni)
-
-  // The crossing number moves only at a crossing start, by one, unless a
-  // first or confirmed orbit marker sets it to zero
   `DBK_ASSERT(bcn_only_at_start_a, !$past(xing_start) |-> $stable(bcn_q), clk_i, rst_ni)
-  `DBK_ASSERT(single_marker_holds_bcn_a,
-              xing_start && phase_locked_q && !sva_marker_move |=> (bcn_q == $past(bcn_next_q)),
-              clk_i, rst_ni)
-`endif
 
 endmodule
