@@ -83,8 +83,8 @@ module fv_lane_slots
   logic                  deliver;
   logic [SLOT_IDX_W-1:0] write_slot;
   logic [SLOT_IDX_W-1:0] sel_slot;
-  logic [ NUM_SLOTS-1:0] alive_q;
-  logic [     TAG_W-1:0] tag_q      [NUM_SLOTS];
+  logic [ NUM_SLOTS-1:0] alive;
+  logic [     TAG_W-1:0] held_tag   [NUM_SLOTS];
   logic [ NUM_SLOTS-1:0] dying;
   logic [ NUM_SLOTS-1:0] match;
   logic [   STAMP_W-1:0] age        [NUM_SLOTS];
@@ -92,8 +92,8 @@ module fv_lane_slots
   assign deliver    = u_dut.deliver;
   assign write_slot = u_dut.wslot_q;
   assign sel_slot   = u_dut.sel_slot;
-  assign alive_q    = u_dut.u_lane_rx_chk.alive_q;
-  assign tag_q      = u_dut.u_lane_rx_chk.held_tag_q;
+  assign alive      = u_dut.u_lane_rx_chk.alive_q;
+  assign held_tag   = u_dut.u_lane_rx_chk.held_tag_q;
   assign dying      = u_dut.u_lane_rx_chk.dying;
   assign match      = u_dut.u_lane_rx_chk.match;
   assign age        = u_dut.u_lane_rx_chk.age;
@@ -106,8 +106,8 @@ module fv_lane_slots
       // A delivered slot holds a kept frame of the expected tag, delivered once
       if (deliver) begin
         assert (decide_i && (state == LANE_LOCKED));
-        assert (alive_q[sel_slot]);
-        assert (tag_q[sel_slot] == expected_i);
+        assert (alive[sel_slot]);
+        assert (held_tag[sel_slot] == expected_i);
         assert (!dying[sel_slot]);
       end
 
@@ -135,11 +135,11 @@ module fv_lane_slots
       if (u_dut.collect_q) begin
         assert (state == LANE_HUNT);
       end
-      assert (!alive_q[write_slot]);
+      assert (!alive[write_slot]);
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        assert (alive_q[slot] == u_dut.meta_q[slot].full);
-        if (alive_q[slot]) begin
-          assert (tag_q[slot] == u_dut.meta_q[slot].tag);
+        assert (alive[slot] == u_dut.meta_q[slot].full);
+        if (alive[slot]) begin
+          assert (held_tag[slot] == u_dut.meta_q[slot].tag);
           assert (age[slot] == STAMP_W'(SLOT_IDX_W'(write_slot - SLOT_IDX_W'(slot))));
           assert (age[slot] != '0);
           assert (state == LANE_LOCKED);
