@@ -24,15 +24,15 @@ assertions. Yosys reads the RTL with ``read_slang`` as it is shipped.
 
 Every property is written a second time as a concurrent assertion with the
 macros of ``dbk_assert.svh``, so the unit and top-level tests check it in
-simulation. These are placed at the end of the RTL module, or in a bind module
-under ``dv/formal`` where the property spans a whole unit. Properties that
-need a reference of their own, such as the accept order of the readout, are
-placed in a checker module under ``dv/checkers`` that is bound into the unit.
-Other concurrent assertions use a small reference built only outside
-synthesis.
-Two references are shared with the proofs instead. The bridge harness and
-``dbk_ctrl_sva`` instantiate one tracker of the core reset history and the
-wait states of an APB access (``dbk_apb_access_track``). The sorter harness
+simulation. These are placed at the end of the RTL module, in a checker under
+``dv/checkers`` that is bound into the module, or in a bind module under
+``dv/formal`` where the property spans a whole unit. Concurrent assertions use
+a small reference of their own, built only outside synthesis. Three references
+are shared with the proofs instead. The lane harness reads the lane checker
+(``dbk_lane_rx_chk``) with its bind and states its properties on the model of
+that checker. The bridge harness and ``dbk_ctrl_sva`` instantiate one tracker
+of the core reset history and the wait states of an APB access
+(``dbk_apb_access_track``). The sorter harness
 and ``dbk_sorter_sva`` take the rank order of the candidates from one package
 (``dbk_sort_rank_pkg``). Each side states its assertion in the form that its
 tool reads. The access-time limit of ``bridge_ready`` has no concurrent twin,
@@ -186,26 +186,28 @@ listed below.
    readout       dbk_readout_chk        event_has_accept_a, event_in_accept_order_a,
                  (bind)                 event_done_was_held_a, held_event_progress_a,
                                         accept_taken_when_free_a, busy_below_four_free_a
-   timing        dbk_timing             xing_every_nine_a, single_strobe_holds_phase_a,
-                                        bcn_only_at_start_a, single_marker_holds_bcn_a
-   lane_slots    dbk_lane_rx            deliver_held_frame_a, deliver_expected_tag_a,
+   timing        dbk_timing             single_strobe_holds_phase_a, bcn_only_at_start_a
+                 dbk_timing_chk         xing_every_nine_a, single_marker_holds_bcn_a
+   lane_slots    dbk_lane_rx_chk        deliver_held_frame_a, deliver_expected_tag_a,
                                         deliver_oldest_a, deliver_when_held_a
-   bridge        dbk_reg_master,        bridge_one_in_flight_a, bridge_request_after_flip_a,
-                 dbk_apb_slave,         bridge_response_bounded_a, bridge_response_in_wait_a,
+   bridge        dbk_reg_master         bridge_request_after_flip_a
+                 dbk_reg_master_chk     bridge_one_in_flight_a
+                 dbk_apb_slave          bridge_response_in_wait_a
+                 dbk_apb_slave_chk      bridge_response_bounded_a
                  dbk_ctrl_sva (bind)    bridge_response_of_access_a
-   bridge_ready  dbk_apb_slave          bridge_response_bounded_a (256 pclk cycles)
+   bridge_ready  dbk_apb_slave_chk      bridge_response_bounded_a (256 pclk cycles)
    bridge_error  dbk_ctrl_sva (bind)    bridge_error_in_reset_a
    sorter        dbk_sorter_sva (bind)  sorter_list_per_crossing_a, sorter_leading_in_order_a
    clock_gate    dbk_clock_gate         gated_within_clock_a (gated clock within the clock only)
    ============  =====================  ==============================================================
 
-The bind modules under ``dv/formal`` are listed in the file lists of the
-``ctrl``, ``sorter``, ``sorter_small``, ``sorter_e12p20`` and ``sorter_e8p24``
-unit tests, so they run in those tests only. The checkers under
-``dv/checkers`` are listed in ``checkers.f``, which the top-level, swept and
-lint builds read, and in the file list of every unit test that contains their
-unit. The assertions in the RTL modules run in every test that contains the
-module.
+The checkers whose names end in ``_chk`` sit in ``dv/checkers``, each with a
+bind into its unit. They are read by the top-level, swept and lint builds and
+by the unit tests that contain their unit, so they act wherever the unit is
+simulated. ``dbk_ctrl_sva`` and ``dbk_sorter_sva`` are listed in the file lists
+of the ``ctrl``, ``sorter``, ``sorter_small``, ``sorter_e12p20`` and
+``sorter_e8p24`` unit tests, so they run in those tests only. The assertions in
+the RTL modules run in every test that contains the module.
 
 The limit of ``bridge_ready`` holds only for units that answer within three
 cycles and for ``pclk_i`` no faster than ``clk_i``. The reset tests of the
@@ -244,7 +246,9 @@ sequence are free, and LOCK_GOOD, LOCK_BAD and BCN_ERR_LIMIT are solver-chosen
 constants from 1 to 15. The reference takes the keep, delivery and lock-drop
 events from the design and decides from the Dubreka-CJT Interface, section
 5.2, which frames are held and in which order. A frame is identified by the
-slot that holds it.
+slot that holds it. The reference is the lane checker ``dbk_lane_rx_chk``,
+which the proof reads with its bind, so the proof and simulation use one
+model.
 
 3.4 Bridge
 ----------
