@@ -105,13 +105,18 @@ def known_misses():
     return known
 
 
-# Test plan: cover point names in the first column of the cover point table
+# Test plan: cover point names in the first column of the cover point tables
 # ----------------------------------------------------------------------------
 def read_plan(path):
     names = []
+    in_cover_table = False
     for text in path.read_text().splitlines():
+        title = re.match(r"^\.\. table::\s*(.*)$", text)
+        if title:
+            in_cover_table = title.group(1).strip().lower().endswith("cover points")
+            continue
         match = re.match(r"^\s+``([a-z][a-z0-9_]*)``\s{2,}", text)
-        if match:
+        if match and in_cover_table:
             names.append(match.group(1))
     return names
 
