@@ -47,14 +47,15 @@ layout use OpenSTA and the OpenROAD flow with the ASAP7 platform.
 | `make lint` | Verilator `-Wall` and slang on the shipped and swept builds |
 | `make elab` | Yosys reads the default, small and swept builds and checks for latches, loops and undriven or multiply driven nets, and slang checks the parameters that the layout configuration types for the formatter and the jet sorter against the elaborated `dbk_top` |
 | `make coverage` | Merges the coverage data of `make test` (running what is missing), fails below 90% of RTL lines or branches or on a cover point of the test plan that was never hit |
-| `make formal` | SymbiYosys proofs of the readout order, the register bridge, the crossing flywheel, the lane frame slots, the sorter and the clock-gate wrapper (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the readout order, the register bridge, the crossing flywheel, the lane frame slots, the sorter and the clock-gate wrapper (Formal Proofs, section 2) |
 | `make mutants` | Plants each drawn mutant of `dv/mutants/mutants.tsv` in a copy and runs its test or equivalence proof |
 | `make mutants-all` | The same for every row of the table, drawn or placed by hand (outside CI, before a release and after a change to a unit or to the test of one of its rows) |
-| `make sweep` | Lint, elab and a top-level test of each swept build one after another (`dv/sweep/README.rst`) |
+| `make sweep` | Lint, elab and a top-level test of each swept build one after another (Parameter Sweep, section 1) |
 | `make top-soak` | Readout soak of 100,000 crossings at the readout target's accept rules (outside CI, about 20 minutes and 5.4 GB) |
 | `make synth`, `make synth-small` | Bottom-up synthesis of the default (small) build and timing of the whole at both corners (outside CI). Fails below 556 ps of setup slack at the slow corner (a fifth of the period, for wires) or below 0 at the fast corner, and reports hold only, because hold is closed after clock tree synthesis and signed off by `make pnr` |
 | `make synth-unit UNIT=<u> SYN_CONFIG=<b>` | One unit of `dbk_top` synthesized and timed alone (outside CI) |
-| `make pnr` | Layout of the small build unit by unit (outside CI, `syn/pnr/README.rst`) |
+| `make pnr` | Layout of the small build block by block, for every block whose layout row does not stand for the tree, then `make pnr-summary` (outside CI, Layout, section 2) |
+| `make pnr-<block>`, `make pnr-summary` | One block laid out and its row written with the layout-input fingerprint of its commit; every row checked against the fingerprints of the tree (outside CI) |
 | `make gate-reset`, `make gate-top` | Gate-level checks of the small build netlist (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
@@ -67,54 +68,67 @@ output always follows that of `make coverage`.
 ## Measured results
 
 The figures below were measured at the default build (16 x 32 core, 9 x 9 jets,
-16 objects) with `SEED=1`, by `.ci/run` of commit a2de151 where a row names no
-other commit. Every top-level test compares every output frame,
+16 objects) with `SEED=1`. Every top-level test compares every output frame,
 readout event and record bit by bit with the reference model in `dv/model`.
+Commit e58c62c is the release commit (section Release), and its figures come
+from `.ci/run` on a clean clone with an empty HOME unless the row says
+otherwise.
 
-| Target (requirement) | Measured | Make target |
-|---|---|---|
-| Latency at most 45 cycles from T0, the same for every crossing | 32 cycles on every crossing of every default-build test (22 at the small build) | `make top-smoke` and every `top-*` |
-| A new crossing every nine cycles, none dropped | Frames nine cycles apart with an unbroken crossing-number sequence over 10,000 crossings | `make top-accuracy` |
-| Readout: no lost accept and no busy at 1 in 40 accepts, at most 8 in 128, 3-crossing windows, sink ready half the cycles | 111 accepts in 4,200 crossings, 0 dropped, `busy_o` never asserted | `make top-readout` |
-| Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | Worst case 92% of the allowance (Ey = -12 against -11.008 at ET = 78) | `make top-accuracy` |
-| All other outputs bit-exact to the reference model | Every compared frame, event and record equal | every `top-*` |
-| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame; 5.9 minutes of simulation and a model check of 3.9 minutes and 5.4 GB (commit d0853b5; the check must start with about 6 GB free) | `make top-soak` |
-| Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 4,096 crossings, 260 accepts, 260 events in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 839 RO_STATUS reads and the model) | `make top-soak_dense` |
-| Derandomizer full | 20 accepts with the sink stalled: 16 taken, 4 dropped and reported in the next header | `make top-derand_full` |
-| Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Four more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps and a spy triggered by a lane failure). Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
-| Coverage, at least 90% of RTL lines and branches | 97.2% of lines and 97.7% of branches; all 61 cover points of the test plan hit | `make coverage` |
-| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, row 10 waived as equivalent. The whole table, 80 rows with at least three in every unit, ran at commit 0fd0b4d in 15.8 minutes with five jobs: 70 killed, 9 proved equivalent, row 10 waived, none surviving. Run again with the design assertions emptied in every copy, the testbenches' own checks killed the same 70 rows, and the equivalence proof of row 5 holds in that mode too (mutant document, section 4) | `make mutants`, `make mutants-all`, `scripts/mutants.py run --no-design-asserts` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit a2de151 on a clean clone with an empty HOME and nothing else running: on eight cores (`JOBS=8`) passed in 21.4 minutes (model builds 14.0 minutes, 77 tests in 2.9 minutes, the bridge proof 20.3 minutes beside them, peak 3.9 GB). On two cores (`taskset -c 0,1`, `JOBS=2`) it passed in 64.1 minutes with 110.0 minutes of processor time and a peak of 3.7 GB (model builds 29.8 minutes, 77 tests in 6.7 minutes, then coverage, proofs and mutants) | `.ci/run` |
+| Target (requirement) | Measured | Commit | Make target |
+|---|---|---|---|
+| Latency at most 45 cycles from T0, the same for every crossing | 32 cycles on every compared frame of every default-build test (22 at the small build) | e58c62c | `make top-smoke` and every `top-*` |
+| A new crossing every nine cycles, none dropped | Frames nine cycles apart with an unbroken crossing-number sequence over 10,295 compared crossings | e58c62c | `make top-accuracy` |
+| Readout: no lost accept and no busy at 1 in 40 accepts, at most 8 in 128, 3-crossing windows, sink ready half the cycles | 111 accepts, 111 taken, 0 dropped, 111 events with 333 records equal to the model, `busy_o` never asserted | e58c62c | `make top-readout` |
+| Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | 10,295 crossings, worst case 92.0% of the allowance (Ey = -12 against -11.008 at ET = 78) | e58c62c | `make top-accuracy` |
+| All other outputs bit-exact to the reference model | Every compared frame, event and record equal | e58c62c | every `top-*` |
+| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame. 5.9 minutes of simulation and a model check of 3.9 minutes and 5.4 GB (the check must start with about 6 GB free). Outside CI, not run again on the release commit | d0853b5 | `make top-soak` |
+| Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 261 accepts, 261 events with 783 records in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 749 RO_STATUS and STATUS reads and the model) | e58c62c | `make top-soak_dense` |
+| Derandomizer full | 21 accepts with the sink stalled: 17 taken, 4 dropped and reported in the next header, peak 16 slots held | e58c62c | `make top-derand_full` |
+| Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Six more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps, a spy triggered by a lane failure, lanes and corners). Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | e58c62c | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
+| Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.6% of branches; all 61 cover points of the test plan hit | e58c62c | `make coverage` |
+| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, row 10 waived as equivalent. `make mutants-all` ran all 80 rows in 11.5 minutes with six jobs: 70 killed, 9 proved equivalent, row 10 waived, none surviving. Twelve rows are first stopped by an assertion of a reference checker bound into the unit, and the mutant document lists the first failing check of every row (Mutants, section 4) | e58c62c | `make mutants`, `make mutants-all` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit e58c62c on a clean clone with an empty HOME. On eight cores (`JOBS=8`, nothing else running) it passed in 16.2 minutes: model builds 10.6 minutes, 87 tests in 4.1 minutes, coverage, and the proofs (bridge proof 13.3 minutes) and 30 drawn mutants beside them, with at most 19.7 GB of memory in use (`free`, sampled every 5 s, 1.4 GB before the run). On two cores (`taskset -c 0,1`, `JOBS=2`) it passed in 54.0 minutes: model builds 27.1 minutes, 87 tests in 8.4 minutes, then coverage, proofs and mutants. `make mutants-all` ran on the other six cores during its first 11.5 minutes, and its memory was not measured | e58c62c | `.ci/run` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
-`syn/README.rst`. Both builds were synthesized at commit 52e94ec and again at
-commit 034de3c, whose elaborated design is the same, with the same figures,
-and the small build once more at commit d0853b5, again with the same figures.
-`make synth` passes when setup slack is at least 556 ps at the slow corner, a fifth of the period left for wires, and positive at the fast
-corner. Hold slack is only reported there, because hold is closed after clock
-tree synthesis and signed off in `make pnr`.
+Synthesis and Timing, section 4. `make synth` passes when setup slack is at
+least 556 ps at the slow corner, a fifth of the period left for wires, and
+positive at the fast corner. Hold slack is only reported there, because hold
+is closed after clock tree synthesis and signed off in `make pnr`. Both builds
+were synthesized at commit 52e94ec and again at commit 034de3c with the same
+figures, and the small build once more at commit d0853b5. They were not run
+again on the release commit, because the whole design as the layout flow's
+reader elaborates it with `-D SYNTHESIS` (`syn/pnr/fingerprint.py --design
+dbk_top`) is the same at commits 034de3c and d0853b5 and at the release
+commit, at both builds, and the synthesis scripts and constraints are
+unchanged since commit d0853b5. Later RTL changes are assertions and reference
+checkers that synthesis does not read.
 
-| Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Make target |
-|---|---|---|---|---|---|
-| Default, synthesized bottom up and timed as one design | 2,405,331 | 62 | +987.0 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | `make synth` |
-| Small, synthesized bottom up and timed as one design | 585,676 | 27 | +1154.2 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | `make synth-small` |
+| Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Commit | Make target |
+|---|---|---|---|---|---|---|
+| Default, synthesized bottom up and timed as one design | 2,405,331 | 62 | +987.0 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | 034de3c | `make synth` |
+| Small, synthesized bottom up and timed as one design | 585,676 | 27 | +1154.2 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | d0853b5 | `make synth-small` |
 
 Layout (`make pnr`) goes block by block at the small build (4 x 8 core, 7 x 7
 jets, 8 objects). Units below about 40,000 cells are laid out whole, and the
 calibration, link receiver, e/gamma finder and jet finder, which hold only
-instances and wiring, are laid out as their sub-blocks (`syn/pnr/README.rst`
+instances and wiring, are laid out as their sub-blocks (Layout, section 3,
 maps every module to its block). Port delays are taken from the clock at one of
 the block's own registers, so no input fails hold after clock tree synthesis.
 All 35 blocks are laid out with every net routed, no DRC violation and
 positive setup and hold slack at both corners, each by `make pnr-<block>` from
-the commit named in the layout document. The inputs of every block's layout
-(its RTL as the flow elaborates it, constraints and settings) are those of the
-current tree (layout document, section 4.3). The constraints bound every path
+the commit in its row of `syn/pnr/layouts.tsv`. The 35 layouts take about 20
+hours of this machine, so `make pnr` is not one run on one commit. It is the
+set of block layouts whose layout-input fingerprints equal those of the tree:
+each row carries the fingerprint of its commit (the block's design as the
+flow's own reader elaborates it, its configuration variables, its share of the
+constraint file and the scripts it reads), `make pnr` lays out only the blocks
+whose fingerprint has changed, and `make pnr-summary` fails for a block with no
+row, a failed row or a row of other inputs (Layout, sections 2.1 and 4.3). The constraints bound every path
 between `pclk_i` and `clk_i` to one core period, and in the laid-out
 `dbk_ctrl` the register bridge crossings take at most 171.3 ps at WC, against
-8,334 ps that the bridge allows (layout document, section 4.4).
+8,334 ps that the bridge allows (Layout, section 4.4).
 
-| Block (small build) | Cells | Setup WC / BC | Hold WC / BC | Commit | Make target |
+| Block (small build) | Cells | Setup WC / BC | Hold WC / BC | Commit of the row | Make target |
 |---|---|---|---|---|---|
 | `dbk_tower_cal_layer` (one layer of one tower slot) | 670 | 1658.6 / 1962.0 ps | 38.9 / 36.8 ps | e827963 | `make pnr-dbk_tower_cal_layer` |
 | `dbk_sorter`, jet instance | 626 | 1646.9 / 1966.8 ps | 79.1 / 51.7 ps | e827963 | `make pnr-dbk_sorter_jet` |
@@ -126,7 +140,7 @@ between `pclk_i` and `clk_i` to one core period, and in the laid-out
 | `dbk_jet_seed_flag` (jet seed flags) | 4,907 | 1829.8 / 2043.8 ps | 65.8 / 57.5 ps | 94108d0 | `make pnr-dbk_jet_seed_flag` |
 | `dbk_jet_tile` (jet tile select) | 1,344 | 1892.2 / 2061.3 ps | 72.5 / 60.5 ps | f974ce8 | `make pnr-dbk_jet_tile` |
 | `dbk_jet_cand` (pile-up subtraction and jet candidates) | 643 | 1585.9 / 1629.0 ps | 60.9 / 56.0 ps | 8f6f071 | `make pnr-dbk_jet_cand` |
-| `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 55.9 / 30.1 ps | f974ce8 | `make pnr-dbk_jet_batch` |
+| `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 55.9 / 30.1 ps | 08f4c98 | `make pnr-dbk_jet_batch` |
 | `dbk_spy` (with its four RAM macros) | 9,196 | 1169.1 / 1668.3 ps | 44.6 / 8.6 ps | 9bc27d8 | `make pnr-dbk_spy` |
 | `dbk_esums` | 25,670 | 1280.1 / 1783.7 ps | 26.2 / 26.3 ps | 2d65313 | `make pnr-dbk_esums` |
 | `dbk_top_glue` (accept register and register-bus mux) | 594 | 1460.8 / 1575.3 ps | 37.4 / 43.5 ps | 2d65313 | `make pnr-dbk_top_glue` |
@@ -162,42 +176,60 @@ three seeds (`make gate-top SEED=1`, `2` and `3`, zero delay: 528, 528 and
 each). The same three runs with a copy of the platform's clock-gate cell model
 given as `GATE_ICG` wrote identical logs.
 The routed `dbk_ctrl` netlist of commit a0eb303 passed the control unit test
-(`make gate-ctrl`, 45,300 checks).
+(`make gate-ctrl`, 45,300 checks). The gate-level checks were not run again on
+the release commit, because the design elaborated with `-D SYNTHESIS` is the
+same as at commit d0853b5 (the synthesis paragraph above) and the layout row of
+`dbk_ctrl` has the fingerprint of the release tree.
 
 ## Release
 
-No release is named yet. Every block of `make pnr` has a clean layout of the
-current RTL and constraints (the table above), and the synthesis, gate-level,
-mutant and CI figures of this page were measured on the current RTL. But each
-layout ran as `make pnr-<block>` from the commit in its row, and `make pnr`
-with `make pnr-summary` has not run as one command on one commit (first known
-issue). Release 1.0 is named with its commit when that run passes.
+Release 1.0 is commit e58c62c. At that commit:
+
+- `make pnr-summary` passes: each of the 35 blocks of the small build has a
+  layout row with every net routed, no DRC violation and positive setup and
+  hold slack at both corners, and the layout-input fingerprint of every row
+  equals that of the release tree (Layout, sections 2.1 and 4.3).
+- `.ci/run` passes on a clean clone with an empty HOME, on eight cores and on
+  two (Measured results).
+- `make mutants-all` ran every row of the mutant table with none surviving and
+  one waived.
+- The synthesis and gate-level figures above stand for it, because its design
+  elaborated with `-D SYNTHESIS` is that of the commits where they were
+  measured.
+
+Later commits change documents only. The known issues below hold no data
+corruption, hang or missing feature.
 
 ## Known issues
 
-- `make pnr` has not run as one command in one build folder. The 35 layouts were each run by `make pnr-<block>`, two or three at a time, from several commits whose layout inputs for that block are those of the current tree (layout document, section 4.3). Together they take 19.9 hours at two to four threads (the table of the layout document), and with the memory limits of the layout document no more than three run at once and the four largest run alone, which needs about eight hours of a machine given to the layouts. The layouts need up to 14.8 GB (`dbk_readout`).
+- The layout rows were made from several commits, two or three blocks at a time, because the 35 layouts take 19.9 hours at two to four threads and up to 14.8 GB (`dbk_readout`). Each row stands for the release by its layout-input fingerprint (Layout, section 4.3). The versions of the flow and its tools were recorded only for the row of `dbk_jet_batch`, and the commit files of the 34 earlier runs did not survive, so a run from a work tree that differed from its commit cannot be excluded for them.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the worst hold slack of the laid-out lane receiver is +16.3 ps at BC.
 - The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build. The clock-gate cell has a model of its own for the Verilator netlist builds. The platform model was given in its place by hand (`GATE_ICG`, a copy of the one cell) and gave identical logs, but no make target does that.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
-- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (`dv/mutants/README.rst`). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design. Every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`), and the test's own checks failed every copy that the first run killed. The row-5 miter reads the emptied assertion header of its copy in that mode and proves the row equivalent as in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
+- Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (Mutants, section 2). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design or of a reference checker bound into the unit. At commit 0fd0b4d, before the reference checkers moved out of the RTL, every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`, which now empties the checkers of `dv/checkers` too), and the test's own checks failed every copy that the first run killed. That run was not repeated on the release commit. The row-5 miter reads the emptied assertion header of its copy in that mode and proves the row equivalent as in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
 - Toggle coverage is not collected.
-- The X checks of the design assertions (`DBK_ASSERT_KNOWN`) cannot fire in Verilator, which simulates two states, so they only act in a four-state simulator. Some design assertions rest on assumptions of their own. `copy_reads_window_a` of the readout numbers crossings without wrap from the record sequence numbers and assumes that an accept comes within 256 crossings of the last record. `density_is_row_mean_a` and `recip_entry_rounded_a` of the pile-up estimator take the row sum and count from the design's adder tree, so an error in that tree is left to the unit and top-level tests. The batch checks of the energy sums (`batch_count_restarts_a`, `run_follows_crossing_a`) assume that the batches of a crossing come on consecutive cycles, that batch runs are separated by an idle cycle and that the delay from the rows to the jets of a crossing is fixed. The simulation copies of the calibration and jet seed frame pipelines take their depths as constants.
+- The X checks of the design assertions (`DBK_ASSERT_KNOWN`) cannot fire in Verilator, which simulates two states, so they only act in a four-state simulator. Some assertions of the reference checkers that the simulation builds bind into the units (`dv/checkers`) rest on assumptions of their own. `copy_reads_window_a` of the readout checker numbers crossings without wrap from the record sequence numbers and assumes that an accept comes within 256 crossings of the last record. `density_is_row_mean_a` and `recip_entry_rounded_a` of the pile-up checker take the row sum and count from the design's adder tree, so an error in that tree is left to the unit and top-level tests. The batch checks of the energy-sum checker (`batch_count_restarts_a`, `run_follows_crossing_a`) assume that the batches of a crossing come on consecutive cycles, that batch runs are separated by an idle cycle and that the delay from the rows to the jets of a crossing is fixed. The checkers of the calibration layer and the jet seed frame take the depths of their pipelines as constants, so a change of depth in the unit makes them fire rather than follow it. The formal harness of the readout keeps a reference of its own beside the readout checker, because it is read with `-D SYNTHESIS`, where the checker's assertions are empty.
 - `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). Its lane 1 locks under the old value before the copy, so `top-relock_lower_counts` judges each lane on its own. It lowers LOCK_GOOD while four lanes hold counts of 10, 8, 5 and 2, and a lane that took the new value one copy late would fail alone. At seeds 1 to 12 the lanes lock on good frames 11, 9, 6 and 5, which shows the rule above, at and below the new value. Because the specification lets each lane switch on any frame of its window, a lane that took the new value early but locked later inside the window cannot be told from one that switched later. `top-phase_move_run` spaces its eight moves 66 crossings apart, and the reference model requires at least 50 compared frames, an orbit boundary and a frame with HT above 0 after each cut, and the same after each change in `top-align_latency_change`, which lowers and raises ALIGN_LATENCY in IDLE while crossings flow. `top-align_latency_counters` checks the lane counters exactly in the testbench. At an ALIGN_LATENCY or LANE_ENABLE copy the reference model compares every crossing in flight (phase 0 from 100 cycles before to 9 after the copy) read at the old or the new value, requires a raise to read old then new values with no gap and a lower to leave at most one crossing without a frame, and tries that crossing as read at the old value or not read. It makes this choice crossing by crossing, so a mix of old and new lane enables, or of lane states, that no single history has is accepted, and the lane counters are lenient on those few crossings. `top-align_faults` and `top-align_playback` put CRC errors, a lost and relocked lane, a disabled lane and playback on the crossings around each copy (seeds 1 to 4), with copies at one orbit position only. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
 - The reference model keeps each spy memory across captures and window writes and compares every read-back word whose value the specification gives. Input spy words of a lane that is disabled, unlocked or without a complete frame of the expected crossing are undefined and not compared. The specification does not say what a core reset leaves in the spy memory, so rows not written since the last core reset are not compared either. `make top-<test>` prints the count of words not compared with each reason. At seeds 1 and 2 the only such word in the six spy and playback tests of the small build is one output spy word in `top-playback`. After a spy is armed again before its stop is seen, the model compares none of that spy's words until the next capture.
 - When playback is cleared, the playback model keeps only the early cut of the played words, because both cuts agree at the first read. The crossings around that point are excluded from the comparison.
 - For a command or accept trigger the model accepts either of two adjacent crossings, as the specification allows. Input spy words of a lane with a marker error or a CRC error are compared as received. Playback across a core reset, a capture over rows written by APB, a CRC-error or marker-error lane in the input spy, arming and accept triggers and the PRDATA rule are tested on the small build only. The testbench checks PRDATA in `top-prdata` and `top-playback_reset`, and the reference model checks it on every completed write and every refused read of every top-level test.
 - The specification gives no delay from an APB write to its register, so `top-orbit_length_phase` accepts any crossing start inside the transfer as the first with the new ORBIT_LENGTH and cannot tell a change that acts one crossing late. `unit-ctrl` checks the exact crossing with the change landing at every cycle of a crossing. The corner test reads its lane counters hundreds of crossings after the last lane episode for the same reason.
-- Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24). `make test` runs the `small` test on each and six more tests on them: lane faults at ALIGN_LATENCY copies and relock at core height 8, the Ex and Ey clamps and a spy triggered by a lane failure at core height 12. The other tests of the sweep document (section 3) were run on them by hand at seed 1 and are not in CI. `make test` also runs `lanes` at 12 x 12 and `corners` at 12 x 24, and both passed on all four sizes at seed 1 (sweep document, section 3.3). The `accuracy` test sends crossings until 10,000 of them, with a margin, have unclamped Ex and Ey by the testbench's own sums, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 486 crossings, it compares 10,309 crossings with float64 and passes (98.2 % of the allowance). The 8 x 20, 12 x 12 and 8 x 28 builds were not run again with this scenario.
+- Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24). `make test` runs the `small` test on each and six more tests on them: lane faults at ALIGN_LATENCY copies and relock at core height 8, the Ex and Ey clamps and a spy triggered by a lane failure at core height 12. The other tests of Parameter Sweep, section 3, were run on them by hand at seed 1 and are not in CI. `make test` also runs `lanes` at 12 x 12 and `corners` at 12 x 24, and both passed on all four sizes at seed 1 (Parameter Sweep, section 3.3). The `accuracy` test sends crossings until 10,000 of them, with a margin, have unclamped Ex and Ey by the testbench's own sums, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 486 crossings, it compares 10,309 crossings with float64 and passes (98.2 % of the allowance). The 8 x 20, 12 x 12 and 8 x 28 builds were not run again with this scenario.
 - The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation. In simulation `run_follows_crossing_a` pairs the k-th batch run since reset with the k-th crossing of rows and fires when the delay between them changes, so a lost batch is seen while two crossings are in flight together, but no check acts in the chip. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
+- The corner test disables a lane that carries none of its directed towers, chosen from the tower map at each build. At the small build, at 12 x 12 and at 16 x 4 no such lane carries core towers, so a halo-only lane is disabled there and the test removes no core tower. The reference model checks every directed pattern in its compared frames by counts and flags (exactly one cluster and one jet on a plateau, none for a halo maximum, a saturated object), and the bit-exact frame comparison checks positions and energies. The array of saturated towers (pattern 14) yields no cluster or jet at any build, because its winning position lies in the halo corner, so it flags ET, Ex and Ey but neither flags nor clamps HT. At the small build the saturated tower of pattern 13 falls in the halo row and yields a saturated jet but no cluster.
+- The reset tests assert `rst_ni` just after a clock edge, never in mid-cycle, and only the APB reset is asserted and released between clock edges. Crossing strobes pause for at least 16 cycles around a core-reset release, because the specification gives no synchronizer delay from which the reference model could place the first crossing, so no crossing flows across a release. Whether a write abandoned by an APB reset reached the core is seen only in its register, so the model decides it only for a reset in the setup phase and accepts the old or the new value otherwise. Every access refused during a core reset takes exactly the eight wait states that the specification allows.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 
 ## Documents
 
-- `doc/interface.rst`: ports, frames, timing and registers.
-- `doc/microarchitecture.rst`: units, internal buses, sorter networks, unit boundaries, latency budget.
-- `doc/design_review.rst`: review findings and the tests that cover them.
-- `doc/test_plan.rst`: cover points and the tests that hit them.
-- `doc/formal.rst`: formal proofs, their modes and depths.
-- `syn/README.rst`, `syn/pnr/README.rst`: synthesis, timing and layout.
+The documents are cited in this page by their titles.
+
+- Interface (`doc/interface.rst`): ports, frames, timing and registers.
+- Microarchitecture (`doc/microarchitecture.rst`): units, internal buses, sorter networks, unit boundaries, latency budget.
+- Design Review (`doc/design_review.rst`): review findings and the tests that cover them.
+- Test Plan (`doc/test_plan.rst`): cover points and the tests that hit them.
+- Formal Proofs (`doc/formal.rst`): formal proofs, their modes and depths.
+- Synthesis and Timing (`syn/README.rst`) and Layout (`syn/pnr/README.rst`): synthesis, timing, layout and the layout rows.
+- Mutants (`dv/mutants/README.rst`), Parameter Sweep (`dv/sweep/README.rst`), Reference Model (`dv/model/README.rst`) and Top-Level Testbench (`dv/top/README.rst`).
 - `sw/dbk_regs.h`: register addresses for software.
