@@ -917,16 +917,16 @@ builds (``unit-egamma``, ``unit-egamma_small``, ``unit-jet`` and
 ==========
 
 The figures below were measured in one run of ``.ci/run`` on a clean clone of
-commit a2de151 with ``SEED=1``, with the make target named in the first column.
+commit e58c62c with ``SEED=1``, with the make target named in the first column.
 
 .. table:: Measured results
 
    ===================  ==================================================================
    Target               Result
    ===================  ==================================================================
-   make test            77 passed, 0 failed, no known failure
-   make coverage        97.2 % of RTL lines (2,592 of 2,667), 97.7 % of branches (822 of
-                        841), 61 of 61 cover points hit
+   make test            87 passed, 0 failed, no known failure
+   make coverage        96.9 % of RTL lines (2,321 of 2,396), 97.6 % of branches (731 of
+                        749), 61 of 61 cover points hit
    ===================  ==================================================================
 
 The results of the three timing tests are given in section 6, and those of
