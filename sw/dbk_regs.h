@@ -48,6 +48,8 @@
 #define DBK_ESUMS_PHYS_END            0x0117Fu
 #define DBK_RO_PHYS_BASE              0x01180u
 #define DBK_RO_PHYS_END               0x011BFu
+#define DBK_TAU_PHYS_BASE             0x011C0u
+#define DBK_TAU_PHYS_END              0x011FFu
 
 /* --------------------------------------------------------------------------
  * Control and status
@@ -124,6 +126,8 @@
 #define DBK_HT_THRESHOLD_ADDR         0x01140u
 #define DBK_L1_LATENCY_ADDR           0x01180u
 #define DBK_READOUT_WINDOW_ADDR       0x01184u
+#define DBK_TAU_SEED_THRESHOLD_ADDR   0x011C0u
+#define DBK_TAU_ISO_FRACTION_ADDR     0x011C4u
 
 /* --------------------------------------------------------------------------
  * Reset values
@@ -141,6 +145,8 @@
 #define DBK_PU_THRESHOLD_RESET        8
 #define DBK_HT_THRESHOLD_RESET        30
 #define DBK_L1_LATENCY_RESET          100
+#define DBK_TAU_SEED_THRESHOLD_RESET  8
+#define DBK_TAU_ISO_FRACTION_RESET    32
 #define DBK_GAIN_RESET                64
 
 /* --------------------------------------------------------------------------

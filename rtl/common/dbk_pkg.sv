@@ -210,13 +210,23 @@ package dbk_pkg;
   localparam int OUT_HDR_FAIL_BIT   = 5;
   localparam int OUT_HDR_SAT_BIT    = 4;
 
-  localparam int RECORD_WORDS  = 20;
-  localparam int RECORD_W      = RECORD_WORDS * WORD_W;
-  localparam int REC_FAIL_WORD = 1;
-  localparam int REC_SUM_WORD  = 2;
-  localparam int REC_JET_WORD  = 3;
-  localparam int REC_EG_WORD   = 11;
-  localparam int REC_FLAG_WORD = RECORD_WORDS - 1;
+  // Every crossing of an event window sends the base words, and the
+  // triggered crossing also sends the tau words.
+  localparam int REC_BASE_WORDS = 20;
+  localparam int REC_TAU_WORDS  = 8;
+  localparam int RECORD_WORDS   = REC_BASE_WORDS + REC_TAU_WORDS;
+  localparam int RECORD_W       = RECORD_WORDS * WORD_W;
+  localparam int REC_FAIL_WORD  = 1;
+  localparam int REC_SUM_WORD   = 2;
+  localparam int REC_JET_WORD   = 3;
+  localparam int REC_EG_WORD    = 11;
+  localparam int REC_FLAG_WORD  = REC_BASE_WORDS - 1;
+  localparam int REC_TAU_WORD   = REC_BASE_WORDS;
+
+  // Record word 19
+  localparam int REC_FLAG_JET_SAT_BIT = 4;
+  localparam int REC_FLAG_EG_SAT_BIT  = 5;
+  localparam int REC_FLAG_TAU_SAT_BIT = 6;
 
   // Record word 0
   localparam int REC_BCN_LSB   = 0;

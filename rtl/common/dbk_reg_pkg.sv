@@ -52,6 +52,8 @@ package dbk_reg_pkg;
   localparam addr_t ESUMS_PHYS_END  = 20'h0117F;
   localparam addr_t RO_PHYS_BASE    = 20'h01180;
   localparam addr_t RO_PHYS_END     = 20'h011BF;
+  localparam addr_t TAU_PHYS_BASE   = 20'h011C0;
+  localparam addr_t TAU_PHYS_END    = 20'h011FF;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -132,6 +134,8 @@ package dbk_reg_pkg;
   localparam addr_t HT_THRESHOLD_ADDR       = 20'h01140;
   localparam addr_t L1_LATENCY_ADDR         = 20'h01180;
   localparam addr_t READOUT_WINDOW_ADDR     = 20'h01184;
+  localparam addr_t TAU_SEED_THRESHOLD_ADDR = 20'h011C0;
+  localparam addr_t TAU_ISO_FRACTION_ADDR   = 20'h011C4;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -151,6 +155,8 @@ package dbk_reg_pkg;
   localparam int PU_THRESHOLD_RESET       = 8;
   localparam int HT_THRESHOLD_RESET       = 30;
   localparam int L1_LATENCY_RESET         = 100;
+  localparam int TAU_SEED_THRESHOLD_RESET = 8;
+  localparam int TAU_ISO_FRACTION_RESET   = 32;
   localparam int GAIN_RESET               = 64;
   // verilog_format: on
 

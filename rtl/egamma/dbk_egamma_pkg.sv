@@ -50,6 +50,14 @@ package dbk_egamma_pkg;
       EG_TILE_STAGES + EG_CUT_STAGES;
 
   // --------------------------------------------------------------------------
+  // Finder layer: EM for electrons and photons, tower total for taus
+  // --------------------------------------------------------------------------
+  typedef enum logic {
+    EG_LAYER_EM,
+    EG_LAYER_TOTAL
+  } eg_layer_e;
+
+  // --------------------------------------------------------------------------
   // Per-column quantities of one array row, core columns only
   // --------------------------------------------------------------------------
   typedef struct packed {
