@@ -13,8 +13,8 @@ Dubreka-CJT Interface
 ``dbk_top`` is a Level-1 calorimeter trigger processor for one region of
 24 eta rows by 40 phi columns, of which rows 4 to 19 and columns 4 to 35 form
 the core. Every crossing of nine core cycles it takes one frame per input lane,
-finds electron/photon clusters and pile-up-subtracted jets in the core, sorts
-the leading objects, computes energy sums and sends them on four output lanes
+finds electron/photon clusters, isolated tau candidates and pile-up-subtracted
+jets in the core, sorts the leading objects, computes energy sums and sends them on four output lanes
 at a fixed latency. A latency buffer and a derandomizer read out accepted
 crossings on an AXI4-Stream port. Configuration uses an APB4 port in its own
 clock domain.
@@ -361,7 +361,27 @@ EG_SEED_THRESHOLD and greater than 0, and it beats every other tower of its
 A kept seed is the candidate of its 2x2 tile, with E_T = cluster, or 0xFFFF when
 sat is set. Each 2x2 tile holds at most one seed.
 
-6.4 Jet finder
+6.4 Tau finder
+--------------
+
+The tau finder applies the rules of section 6.3 to the tower total T instead
+of the EM value, without a hadronic test. A core tower is a tau seed when T is
+at least TAU_SEED_THRESHOLD and greater than 0, and it beats every other tower
+of its 3x3 neighbourhood of totals under the ordering of section 6.2. For a
+seed:
+
+* cluster = the largest of the four 2x2 sums of totals that contain the seed
+  (at most 8184)
+* ring = the 5x5 total sum minus the 3x3 total sum around the seed
+* iso = 1 when 128 * ring <= TAU_ISO_FRACTION * cluster
+* sat = 1 when any tower of the 3x3 neighbourhood is saturated (section 6.1)
+
+Every seed is the candidate of its 2x2 tile, with E_T = cluster, or 0xFFFF when
+sat is set. Each 2x2 tile holds at most one seed. As for the electron/photon
+finder, towers outside the core take part in the comparisons and sums but are
+never seeds, so a maximum just outside the core yields no tau here.
+
+6.5 Jet finder
 --------------
 
 S3(p) is the 3x3 total sum around position p. A core position is a jet seed
@@ -379,7 +399,7 @@ E = max(J - PU, 0). The candidate of its 4x4 tile has E_T = 0xFFFF when sat is
 set, min(E, 0xFFFF) otherwise, with sat also set when E > 0xFFFF. Each 4x4 tile
 holds at most one seed.
 
-6.5 Pile-up density
+6.6 Pile-up density
 -------------------
 
 For each row r of the array, s is the sum of the totals of its valid towers
@@ -387,16 +407,16 @@ For each row r of the array, s is the sum of the totals of its valid towers
 rho[r] = (s * RECIP[n]) >> 8 with RECIP[n] = round(2^16 / n) and RECIP[0] = 0
 (RECIP[1] = 65536, 17 bits). rho has eight fraction bits.
 
-6.6 Sorting
+6.7 Sorting
 -----------
 
-Jets and clusters are each sorted by E_T (after the substitution of 0xFFFF)
-descending and, on equal E_T, by the smaller tile index. The tile index of a
-jet is (eta div 4) * (CORE_PHI / 4) + (phi div 4) and that of a cluster is
-(eta div 2) * (CORE_PHI / 2) + (phi div 2), in core coordinates. The first N
+Jets, clusters and taus are each sorted by E_T (after the substitution of
+0xFFFF) descending and, on equal E_T, by the smaller tile index. The tile index
+of a jet is (eta div 4) * (CORE_PHI / 4) + (phi div 4) and that of a cluster or
+a tau is (eta div 2) * (CORE_PHI / 2) + (phi div 2), in core coordinates. The first N
 are reported, and slots beyond the number of candidates are zero.
 
-6.7 Energy sums
+6.8 Energy sums
 ---------------
 
 The sums cover the core towers and are defined below.
@@ -413,7 +433,7 @@ flag of a sum is set when it was clamped or a saturated tower contributed
 (for HT, a jet candidate with sat set contributed). Any saturated core tower
 sets the ET, Ex and Ey flags, whatever COS or SIN its column has.
 
-6.8 Objects
+6.9 Objects
 -----------
 
 Every reported object is a 32-bit word with the fields below.
@@ -426,8 +446,8 @@ Every reported object is a 32-bit word with the fields below.
    [15:0]   et     E_T, 0xFFFF when saturated
    [20:16]  phi    core column of the seed, 0 to CORE_PHI - 1
    [24:21]  eta    core row of the seed, 0 to CORE_ETA - 1
-   [25]     sat    saturation flag (sections 6.3 and 6.4)
-   [26]     iso    isolated (clusters only, 0 for jets)
+   [25]     sat    saturation flag (sections 6.3 to 6.5)
+   [26]     iso    isolated (clusters and taus, 0 for jets)
    [27]     valid  1 for every reported object
    [31:28]  -      0
    =======  =====  ===============================================
@@ -458,7 +478,7 @@ Slot p = 14k + 2(w - 1) + h is in word w of lane k, bits [31:0] for h = 0 and
 
 The CRC is the function of section 4.1 over all 512 bits of words 0 to 7, MSB
 of word 0 first. Bit 4 of word 0 is the OR of the four sum flags and the sat
-bits of all reported objects. The payload slots hold the fields below.
+bits of all reported jets, clusters and taus. The payload slots hold the fields below.
 
 .. table:: Payload slots
 
@@ -472,7 +492,8 @@ bits of all reported objects. The payload slots hold the fields below.
    34      [0] ET flag, [1] HT flag, [2] Ex flag, [3] Ey flag
    35      failed-lane mask, lanes 0 to 31
    36      failed-lane mask, lanes 32 to 35 in [3:0]
-   37-55   0
+   37-52   taus 0 to 15 in sorted order
+   53-55   0
    ======  ================================================
 
 Slots of objects beyond N, and mask bits of lanes beyond NUM_LANES, are 0.
@@ -495,8 +516,9 @@ most 45.
 8. Readout Record
 =================
 
-Every crossing also produces a record of twenty 64-bit words, written to the
-latency buffer row given by its sequence number.
+Every crossing also produces a record of 28 64-bit words, written to the
+latency buffer row given by its sequence number. Words 0 to 19 are the base
+words and words 20 to 27 the tau words.
 
 .. table:: Record words
 
@@ -509,7 +531,8 @@ latency buffer row given by its sequence number.
    3-10   jets, jet 2i in [31:0] and jet 2i+1 in [63:32] of word 3+i
    11-18  clusters, likewise from word 11
    19     [0] ET flag, [1] HT flag, [2] Ex flag, [3] Ey flag, [4] any jet sat,
-          [5] any cluster sat, [63:6] 0
+          [5] any cluster sat, [6] any tau sat, [63:7] 0
+   20-27  taus, tau 2i in [31:0] and tau 2i+1 in [63:32] of word 20+i
    =====  ========================================================================
 
 9. Accept Readout
@@ -549,7 +572,9 @@ when it is read.
 
 Events leave in the order of their accepts. Each event is two header words
 followed by the records of its window, oldest first, with ``ro_tlast_o`` on the
-last word. An event has 2 + 20 * (PRE + POST + 1) words. The header words are
+last word. The record of the triggered crossing t has all 28 words, and every
+other crossing of the window sends its base words 0 to 19 only. An event
+therefore has 2 + 20 * (PRE + POST + 1) + 8 words, 70 at three crossings. The header words are
 given below.
 
 .. table:: Event header words
@@ -755,6 +780,8 @@ section 11.2.
    0x01140   HT_THRESHOLD        [17:0]                                                 30
    0x01180   L1_LATENCY          [8:0], 16 to 500                                       100
    0x01184   READOUT_WINDOW      [1:0] PRE, [3:2] POST, PRE + POST at most 2            0
+   0x011C0   TAU_SEED_THRESHOLD  [10:0]                                                 8
+   0x011C4   TAU_ISO_FRACTION    [7:0]                                                  32
    ========  ==================  =====================================================  ==========
 
 In reduced builds LANE_ENABLE bits of lanes beyond NUM_LANES read as 0.

@@ -370,7 +370,7 @@ Every compare-exchange orders two entries by the key {valid, E_T, inverted tile
 index} and places the larger key on the lower-numbered wire. The tile index is
 carried beside each entry as the batch number followed by the position in the
 batch, which orders the tiles exactly as the tile index of the Dubreka-CJT
-Interface (section 6.6, Sorting). Every valid key is therefore unique, and
+Interface (section 6.7, Sorting). Every valid key is therefore unique, and
 the output list does not depend on the arrangement of the comparators. An
 empty tile is cleared to the all-zero object with index 0 as it enters, so all
 empty keys are equal and below every valid key, and an empty output slot is
