@@ -6,7 +6,9 @@ module dbk_egamma
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
   import dbk_egamma_pkg::*;
-(
+#(
+    parameter eg_layer_e LAYER = EG_LAYER_EM
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -79,12 +81,14 @@ module dbk_egamma
   // ==========================================================================
   // Line buffer
   // ==========================================================================
-  eg_row_t [ROWS_PER_GROUP-1:0] current_rows;
-  eg_ctl_t                      window_ctl;
-  eg_row_t [   EG_WIN_ROWS-1:0] window;
+  eg_types #(LAYER)::row_t [ROWS_PER_GROUP-1:0] current_rows;
+  eg_ctl_t                                      window_ctl;
+  eg_types #(LAYER)::row_t [   EG_WIN_ROWS-1:0] window;
 
   for (genvar r = 0; r < ROWS_PER_GROUP; r++) begin : g_row
-    dbk_egamma_row u_row (
+    dbk_egamma_row #(
+        .LAYER(LAYER)
+    ) u_row (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
         .load_i(rows_valid_i),
@@ -93,7 +97,9 @@ module dbk_egamma
     );
   end
 
-  dbk_egamma_window u_window (
+  dbk_egamma_window #(
+      .LAYER(LAYER)
+  ) u_window (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rows_valid_i(rows_valid_i),
@@ -107,14 +113,16 @@ module dbk_egamma
   // ==========================================================================
   // Seeds and sums
   // ==========================================================================
-  eg_ctl_t                                                      seed_ctl;
-  logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                   seeds;
-  logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                   sats;
-  logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][   EG_HAD9_W-1:0] had_sums;
-  logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][   EG_RING_W-1:0] ring_sums;
-  logic    [  EG_QUAD_ROWS-1:0][  CORE_PHI:0][EG_CLUSTER_W-1:0] quad_sums;
+  eg_ctl_t                                                                     seed_ctl;
+  logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                                  seeds;
+  logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                                  sats;
+  logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][   eg_types#(LAYER)::HAD9_W-1:0] had_sums;
+  logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][                  EG_RING_W-1:0] ring_sums;
+  logic    [  EG_QUAD_ROWS-1:0][  CORE_PHI:0][eg_types#(LAYER)::CLUSTER_W-1:0] quad_sums;
 
-  dbk_egamma_maxima u_maxima (
+  dbk_egamma_maxima #(
+      .LAYER(LAYER)
+  ) u_maxima (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .ctl_i      (window_ctl),
@@ -125,7 +133,9 @@ module dbk_egamma
       .sat_o      (sats)
   );
 
-  dbk_egamma_sums u_sums (
+  dbk_egamma_sums #(
+      .LAYER(LAYER)
+  ) u_sums (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (window_ctl.valid),
@@ -138,10 +148,12 @@ module dbk_egamma
   // ==========================================================================
   // Tile select
   // ==========================================================================
-  eg_ctl_t                 tile_ctl;
-  eg_tile_t [EG_BATCH-1:0] tiles;
+  eg_ctl_t                                 tile_ctl;
+  eg_types #(LAYER)::tile_t [EG_BATCH-1:0] tiles;
 
-  dbk_egamma_tile u_tile (
+  dbk_egamma_tile #(
+      .LAYER(LAYER)
+  ) u_tile (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .ctl_i (seed_ctl),
@@ -159,7 +171,9 @@ module dbk_egamma
   // ==========================================================================
   logic eg_last;
 
-  dbk_egamma_cut u_cut (
+  dbk_egamma_cut #(
+      .LAYER(LAYER)
+  ) u_cut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ctl_i         (tile_ctl),

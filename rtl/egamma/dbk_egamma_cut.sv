@@ -5,15 +5,17 @@
 module dbk_egamma_cut
   import dbk_pkg::*;
   import dbk_egamma_pkg::*;
-(
+#(
+    parameter eg_layer_e LAYER = EG_LAYER_EM
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // One seed per tile
-    input eg_ctl_t                  ctl_i,
-    input eg_tile_t [ EG_BATCH-1:0] tile_i,
-    input logic     [EG_FRAC_W-1:0] had_fraction_i,
-    input logic     [EG_FRAC_W-1:0] iso_fraction_i,
+    input eg_ctl_t                                 ctl_i,
+    input eg_types#(LAYER)::tile_t [ EG_BATCH-1:0] tile_i,
+    input logic                    [EG_FRAC_W-1:0] had_fraction_i,
+    input logic                    [EG_FRAC_W-1:0] iso_fraction_i,
 
     // Tile candidates
     output logic      eg_valid_o,
@@ -23,6 +25,12 @@ module dbk_egamma_cut
 );
 
   `include "dbk_assert.svh"
+
+  // verilog_format: off
+  localparam bit EM        = (LAYER == EG_LAYER_EM);
+  localparam int CLUSTER_W = eg_types#(LAYER)::CLUSTER_W;
+  localparam int PROD_W    = CLUSTER_W + EG_FRAC_W;
+  // verilog_format: on
 
   // Control entry that runs beside the cut registers
   localparam int CUT_STAGE = EG_CUT_STAGES - 2;
@@ -46,14 +54,18 @@ module dbk_egamma_cut
   // ==========================================================================
   // Fraction products
   // ==========================================================================
-  eg_tile_t [EG_BATCH-1:0]                prod_tile_q;
-  logic     [EG_BATCH-1:0][EG_PROD_W-1:0] prod_had_limit_q;
-  logic     [EG_BATCH-1:0][EG_PROD_W-1:0] prod_iso_limit_q;
+  eg_types #(LAYER)::tile_t [EG_BATCH-1:0]             prod_tile_q;
+  logic                     [EG_BATCH-1:0][PROD_W-1:0] prod_had_limit_q;
+  logic                     [EG_BATCH-1:0][PROD_W-1:0] prod_iso_limit_q;
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < EG_BATCH; t++) begin
-      prod_had_limit_q[t] <= EG_PROD_W'(had_fraction_i) * EG_PROD_W'(tile_i[t].energy);
-      prod_iso_limit_q[t] <= EG_PROD_W'(iso_fraction_i) * EG_PROD_W'(tile_i[t].energy);
+      if (EM) begin
+        prod_had_limit_q[t] <= PROD_W'(had_fraction_i) * PROD_W'(tile_i[t].energy);
+      end else begin
+        prod_had_limit_q[t] <= '0;
+      end
+      prod_iso_limit_q[t] <= PROD_W'(iso_fraction_i) * PROD_W'(tile_i[t].energy);
     end
     prod_tile_q <= tile_i;
   end
@@ -67,13 +79,17 @@ module dbk_egamma_cut
   logic [EG_BATCH-1:0]                    cut_sat_q;
   logic [EG_BATCH-1:0][EG_TILE_POS_W-1:0] cut_row_q;
   logic [EG_BATCH-1:0][EG_TILE_POS_W-1:0] cut_col_q;
-  logic [EG_BATCH-1:0][ EG_CLUSTER_W-1:0] cut_energy_q;
+  logic [EG_BATCH-1:0][    CLUSTER_W-1:0] cut_energy_q;
   logic [EG_BATCH-1:0]                    cut_keep;
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < EG_BATCH; t++) begin
-      cut_veto_q[t] <= (EG_CMP_W'(prod_tile_q[t].had) << EG_FRAC_SHIFT) >
-          EG_CMP_W'(prod_had_limit_q[t]);
+      if (EM) begin
+        cut_veto_q[t] <= (EG_CMP_W'(prod_tile_q[t].had) << EG_FRAC_SHIFT) >
+            EG_CMP_W'(prod_had_limit_q[t]);
+      end else begin
+        cut_veto_q[t] <= 1'b0;
+      end
       cut_iso_q[t] <= (EG_CMP_W'(prod_tile_q[t].ring) << EG_FRAC_SHIFT) <=
           EG_CMP_W'(prod_iso_limit_q[t]);
       cut_seed_q[t] <= prod_tile_q[t].seed;

@@ -5,14 +5,16 @@
 module dbk_egamma_maxima
   import dbk_pkg::*;
   import dbk_egamma_pkg::*;
-(
+#(
+    parameter eg_layer_e LAYER = EG_LAYER_EM
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Window of one core group
-    input eg_ctl_t                   ctl_i,
-    input eg_row_t [EG_WIN_ROWS-1:0] window_i,
-    input logic    [       ET_W-1:0] threshold_i,
+    input eg_ctl_t                                                ctl_i,
+    input eg_types#(LAYER)::row_t [              EG_WIN_ROWS-1:0] window_i,
+    input logic                   [eg_types#(LAYER)::VALUE_W-1:0] threshold_i,
 
     // Seeds
     output eg_ctl_t                                    ctl_o,

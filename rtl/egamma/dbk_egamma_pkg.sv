@@ -9,8 +9,6 @@ package dbk_egamma_pkg;
   // --------------------------------------------------------------------------
   // Sum widths
   // --------------------------------------------------------------------------
-  localparam int EG_PAIR_W = ET_W + 1;
-  localparam int EG_CLUSTER_W = ET_W + 2;
   localparam int EG_HAD3_W = ET_W + 2;
   localparam int EG_HAD9_W = $clog2(9 * ET_SAT + 1);
   localparam int EG_TOT5_W = $clog2(5 * 2 * ET_SAT + 1);
@@ -18,7 +16,6 @@ package dbk_egamma_pkg;
   localparam int EG_RING_W = $clog2(16 * 2 * ET_SAT + 1);
   localparam int EG_FRAC_W = 8;
   localparam int EG_FRAC_SHIFT = 7;
-  localparam int EG_PROD_W = EG_CLUSTER_W + EG_FRAC_W;
   localparam int EG_CMP_W = EG_RING_W + EG_FRAC_SHIFT;
 
   // --------------------------------------------------------------------------
@@ -58,23 +55,57 @@ package dbk_egamma_pkg;
   } eg_layer_e;
 
   // --------------------------------------------------------------------------
-  // Per-column quantities of one array row, core columns only
+  // Types of one finder layer
   // --------------------------------------------------------------------------
-  typedef struct packed {
-    logic [ET_W-1:0]       em;
-    logic                  beats_row;
-    logic [ET_W-1:0]       em_max3;
-    logic [EG_HAD3_W-1:0]  had3;
-    logic [EG_TOT5_W-1:0]  tot5;
-    logic [EG_OUTER_W-1:0] outer;
-    logic                  sat3;
-  } eg_column_t;
+  // The class only holds types. The hadronic fields of the total layer keep
+  // one constant bit, because a packed struct member cannot be empty.
+  // verilator lint_off DECLFILENAME
+  class eg_types #(
+      eg_layer_e LAYER = EG_LAYER_EM
+  );
+    // verilog_format: off
+    localparam bit EM        = (LAYER == EG_LAYER_EM);
+    localparam int VALUE_W   = EM ? ET_W : TOTAL_W;
+    localparam int PAIR_W    = VALUE_W + 1;
+    localparam int CLUSTER_W = VALUE_W + 2;
+    localparam int HAD3_W    = EM ? EG_HAD3_W : 1;
+    localparam int HAD9_W    = EM ? EG_HAD9_W : 1;
+    // verilog_format: on
 
-  // Pair p holds em[c] + em[c+1] for array column c = HALO - 1 + p
-  typedef struct packed {
-    eg_column_t [CORE_PHI-1:0]        column;
-    logic [CORE_PHI:0][EG_PAIR_W-1:0] pair;
-  } eg_row_t;
+    // Per-column quantities of one array row, core columns only. The em
+    // fields hold the tower total in the total layer.
+    typedef struct packed {
+      logic [VALUE_W-1:0]    em;
+      logic                  beats_row;
+      logic [VALUE_W-1:0]    em_max3;
+      logic [HAD3_W-1:0]     had3;
+      logic [EG_TOT5_W-1:0]  tot5;
+      logic [EG_OUTER_W-1:0] outer;
+      logic                  sat3;
+    } column_t;
+
+    // Pair p holds value[c] + value[c+1] for array column c = HALO - 1 + p
+    typedef struct packed {
+      column_t [CORE_PHI-1:0]        column;
+      logic [CORE_PHI:0][PAIR_W-1:0] pair;
+    } row_t;
+
+    // Seed of one 2x2 tile, with its row and column inside the tile
+    typedef struct packed {
+      logic                     seed;
+      logic                     sat;
+      logic [EG_TILE_POS_W-1:0] row;
+      logic [EG_TILE_POS_W-1:0] col;
+      logic [HAD9_W-1:0]        had;
+      logic [EG_RING_W-1:0]     ring;
+      logic [CLUSTER_W-1:0]     energy;
+    } tile_t;
+  endclass
+  // verilator lint_on DECLFILENAME
+
+  typedef eg_types#(EG_LAYER_EM)::column_t eg_column_t;
+  typedef eg_types#(EG_LAYER_EM)::row_t eg_row_t;
+  typedef eg_types#(EG_LAYER_EM)::tile_t eg_tile_t;
 
   // --------------------------------------------------------------------------
   // Batch control and tile candidates
@@ -84,21 +115,15 @@ package dbk_egamma_pkg;
     logic [EG_BATCH_W-1:0] batch;
   } eg_ctl_t;
 
-  // Seed of one 2x2 tile, with its row and column inside the tile
-  typedef struct packed {
-    logic                     seed;
-    logic                     sat;
-    logic [EG_TILE_POS_W-1:0] row;
-    logic [EG_TILE_POS_W-1:0] col;
-    logic [EG_HAD9_W-1:0]     had;
-    logic [EG_RING_W-1:0]     ring;
-    logic [EG_CLUSTER_W-1:0]  energy;
-  } eg_tile_t;
-
   typedef struct packed {
     logic [ET_W-1:0]      seed_threshold;
     logic [EG_FRAC_W-1:0] had_fraction;
     logic [EG_FRAC_W-1:0] iso_fraction;
   } eg_cfg_t;
+
+  typedef struct packed {
+    logic [TOTAL_W-1:0]   seed_threshold;
+    logic [EG_FRAC_W-1:0] iso_fraction;
+  } tau_cfg_t;
 
 endpackage

@@ -5,27 +5,31 @@
 module dbk_egamma_tile
   import dbk_pkg::*;
   import dbk_egamma_pkg::*;
-(
+#(
+    parameter eg_layer_e LAYER = EG_LAYER_EM
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Seeds and sums at every core position
-    input eg_ctl_t                                                      ctl_i,
-    input logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                   seed_i,
-    input logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                   sat_i,
-    input logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][   EG_HAD9_W-1:0] had_i,
-    input logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][   EG_RING_W-1:0] ring_i,
-    input logic    [  EG_QUAD_ROWS-1:0][  CORE_PHI:0][EG_CLUSTER_W-1:0] quad_i,
+    input eg_ctl_t                                                                     ctl_i,
+    input logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                                  seed_i,
+    input logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0]                                  sat_i,
+    input logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][   eg_types#(LAYER)::HAD9_W-1:0] had_i,
+    input logic    [ROWS_PER_GROUP-1:0][CORE_PHI-1:0][                  EG_RING_W-1:0] ring_i,
+    input logic    [  EG_QUAD_ROWS-1:0][  CORE_PHI:0][eg_types#(LAYER)::CLUSTER_W-1:0] quad_i,
 
     // One seed per tile
-    output eg_ctl_t                 ctl_o,
-    output eg_tile_t [EG_BATCH-1:0] tile_o
+    output eg_ctl_t                                ctl_o,
+    output eg_types#(LAYER)::tile_t [EG_BATCH-1:0] tile_o
 );
 
   `include "dbk_assert.svh"
 
-  function automatic logic [EG_CLUSTER_W-1:0] max2(input logic [EG_CLUSTER_W-1:0] a,
-                                                   input logic [EG_CLUSTER_W-1:0] b);
+  localparam int CLUSTER_W = eg_types#(LAYER)::CLUSTER_W;
+
+  function automatic logic [CLUSTER_W-1:0] max2(input logic [CLUSTER_W-1:0] a,
+                                                input logic [CLUSTER_W-1:0] b);
     return (a > b) ? a : b;
   endfunction
 
@@ -35,14 +39,13 @@ module dbk_egamma_tile
   // At most one seed lands in a tile, so every field is a one-hot AND-OR over
   // the four positions. The four quads of the seed are selected before the
   // maximum, which then runs once per tile.
-  eg_tile_t [EG_BATCH-1:0] tile_d;
-  eg_tile_t [EG_BATCH-1:0] tile_q;
+  eg_types #(LAYER)::tile_t [EG_BATCH-1:0] tile_d;
 
   always_comb begin
     for (int t = 0; t < EG_TILE_ROWS; t++) begin
       for (int k = 0; k < EG_TILES_PER_ROW; k++) begin
-        eg_tile_t pick;
-        logic [EG_TILE-1:0][EG_TILE-1:0][EG_CLUSTER_W-1:0] quads;
+        eg_types #(LAYER)::tile_t pick;
+        logic [EG_TILE-1:0][EG_TILE-1:0][CLUSTER_W-1:0] quads;
         pick  = '0;
         quads = '0;
         for (int ds = 0; ds < EG_TILE; ds++) begin
@@ -71,6 +74,8 @@ module dbk_egamma_tile
       end
     end
   end
+
+  eg_types #(LAYER)::tile_t [EG_BATCH-1:0] tile_q;
 
   always_ff @(posedge clk_i) begin
     tile_q <= tile_d;

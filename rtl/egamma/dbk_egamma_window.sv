@@ -5,31 +5,35 @@
 module dbk_egamma_window
   import dbk_pkg::*;
   import dbk_egamma_pkg::*;
-(
+#(
+    parameter eg_layer_e LAYER = EG_LAYER_EM
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Row-group stream
-    input logic                         rows_valid_i,
-    input logic    [       GROUP_W-1:0] rows_group_i,
-    input logic                         rows_flush_i,
-    input eg_row_t [ROWS_PER_GROUP-1:0] current_i,
+    input logic                                        rows_valid_i,
+    input logic                   [       GROUP_W-1:0] rows_group_i,
+    input logic                                        rows_flush_i,
+    input eg_types#(LAYER)::row_t [ROWS_PER_GROUP-1:0] current_i,
 
     // Window of one core group
-    output eg_ctl_t                   ctl_o,
-    output eg_row_t [EG_WIN_ROWS-1:0] window_o
+    output eg_ctl_t                                  ctl_o,
+    output eg_types#(LAYER)::row_t [EG_WIN_ROWS-1:0] window_o
 );
 
   `include "dbk_assert.svh"
 
+  typedef eg_types#(LAYER)::row_t row_t;
+
   // ==========================================================================
   // Line buffer
   // ==========================================================================
-  eg_row_t [ROWS_PER_GROUP-1:0] previous_q;
-  eg_row_t [      EG_REACH-1:0] oldest_q;
-  logic                         current_valid_q;
-  logic                         current_flush_q;
-  logic    [       GROUP_W-1:0] current_group_q;
+  row_t [ROWS_PER_GROUP-1:0] previous_q;
+  row_t [      EG_REACH-1:0] oldest_q;
+  logic                      current_valid_q;
+  logic                      current_flush_q;
+  logic [       GROUP_W-1:0] current_group_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
