@@ -1,5 +1,5 @@
 // ============================================================================
-// dbk_egamma.sv : electron/photon finder over the row-group stream
+// dbk_egamma.sv : electron/photon or tau finder over the row groups
 // ============================================================================
 
 module dbk_egamma
@@ -35,39 +35,77 @@ module dbk_egamma
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  localparam addr_t REG_RANGE_END = EG_PHYS_END;
-  localparam reg_field_t [2:0] REG_FIELDS = '{
-      '{
+  // verilog_format: off
+  localparam bit EM          = (LAYER == EG_LAYER_EM);
+  localparam int VALUE_W     = eg_types#(LAYER)::VALUE_W;
+  localparam int NUM_FIELDS  = EM ? 3 : 2;
+  localparam int REG_VALUE_W = EM ? $bits(eg_cfg_t) : $bits(tau_cfg_t);
+  // verilog_format: on
+
+  // Fields are listed from the top field down
+  function automatic reg_field_t [NUM_FIELDS-1:0] register_fields();
+    reg_field_t [NUM_FIELDS-1:0] fields;
+    if (EM) begin
+      fields[NUM_FIELDS-1] = '{
           addr: EG_SEED_THRESHOLD_ADDR,
           width: REG_WIDTH_W'(ET_W),
           sign: 1'b0,
           reset: REG_DATA_W'(EG_SEED_THRESHOLD_RESET)
-      },
-      '{
+      };
+      fields[1] = '{
           addr: EG_HAD_FRACTION_ADDR,
           width: REG_WIDTH_W'(EG_FRAC_W),
           sign: 1'b0,
           reset: REG_DATA_W'(EG_HAD_FRACTION_RESET)
-      },
-      '{
+      };
+      fields[0] = '{
           addr: EG_ISO_FRACTION_ADDR,
           width: REG_WIDTH_W'(EG_FRAC_W),
           sign: 1'b0,
           reset: REG_DATA_W'(EG_ISO_FRACTION_RESET)
-      }
-  };
+      };
+    end else begin
+      fields[1] = '{
+          addr: TAU_SEED_THRESHOLD_ADDR,
+          width: REG_WIDTH_W'(TOTAL_W),
+          sign: 1'b0,
+          reset: REG_DATA_W'(TAU_SEED_THRESHOLD_RESET)
+      };
+      fields[0] = '{
+          addr: TAU_ISO_FRACTION_ADDR,
+          width: REG_WIDTH_W'(EG_FRAC_W),
+          sign: 1'b0,
+          reset: REG_DATA_W'(TAU_ISO_FRACTION_RESET)
+      };
+    end
+    return fields;
+  endfunction
+
+  localparam reg_field_t [NUM_FIELDS-1:0] REG_FIELDS = register_fields();
   localparam reg_range_t [0:0] REG_RANGES = '{
-      '{first: EG_SEED_THRESHOLD_ADDR, last: REG_RANGE_END}
+      EM
+      ?
+      '{first: EG_PHYS_BASE, last: EG_PHYS_END}
+      :
+      '{first: TAU_PHYS_BASE, last: TAU_PHYS_END}
   };
 
-  eg_cfg_t active_cfg;
+  // The tau layer has no hadronic fraction, and its field stays zero.
+  typedef struct packed {
+    logic [VALUE_W-1:0]   seed_threshold;
+    logic [EG_FRAC_W-1:0] had_fraction;
+    logic [EG_FRAC_W-1:0] iso_fraction;
+  } cfg_t;
+
+  logic [REG_VALUE_W-1:0] active_values;
+  cfg_t                   active_cfg;
 
   dbk_param_regs #(
-      .NUM_FIELDS      (3),
+      .NUM_FIELDS      (NUM_FIELDS),
       .NUM_RANGES      (1),
       .FIELDS          (REG_FIELDS),
       .RANGES          (REG_RANGES),
-      .VALUE_W         ($bits(eg_cfg_t)),
+      .VALUE_W         (REG_VALUE_W),
       .REGISTER_REQUEST(1'b0)
   ) u_regs (
       .clk_i       (clk_i),
@@ -75,8 +113,19 @@ module dbk_egamma
       .cfg_commit_i(cfg_commit_i),
       .reg_req_i   (reg_req_i),
       .reg_rsp_o   (reg_rsp_o),
-      .active_o    (active_cfg)
+      .active_o    (active_values)
   );
+
+  if (EM) begin : g_em_cfg
+    assign active_cfg = active_values;
+  end else begin : g_tau_cfg
+    tau_cfg_t tau_cfg;
+
+    assign tau_cfg                   = active_values;
+    assign active_cfg.seed_threshold = tau_cfg.seed_threshold;
+    assign active_cfg.had_fraction   = '0;
+    assign active_cfg.iso_fraction   = tau_cfg.iso_fraction;
+  end
 
   // ==========================================================================
   // Line buffer
