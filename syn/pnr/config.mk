@@ -23,6 +23,22 @@ DBK_JET_BATCH_small         = 2
 DBK_JET_BATCH_default       = 8
 DBK_PARAMS_dbk_sorter_jet   = BATCH $(DBK_JET_BATCH_$(DBK_BUILD))
 
+# Each tau block is its e/gamma module with the finder layer set to the
+# tower total.
+DBK_TAU_LAYER               = LAYER dbk_egamma_pkg::EG_LAYER_TOTAL
+DBK_TOP_dbk_tau_row         = dbk_egamma_row
+DBK_TOP_dbk_tau_window      = dbk_egamma_window
+DBK_TOP_dbk_tau_maxima      = dbk_egamma_maxima
+DBK_TOP_dbk_tau_sums        = dbk_egamma_sums
+DBK_TOP_dbk_tau_tile        = dbk_egamma_tile
+DBK_TOP_dbk_tau_cut         = dbk_egamma_cut
+DBK_PARAMS_dbk_tau_row      = $(DBK_TAU_LAYER)
+DBK_PARAMS_dbk_tau_window   = $(DBK_TAU_LAYER)
+DBK_PARAMS_dbk_tau_maxima   = $(DBK_TAU_LAYER)
+DBK_PARAMS_dbk_tau_sums     = $(DBK_TAU_LAYER)
+DBK_PARAMS_dbk_tau_tile     = $(DBK_TAU_LAYER)
+DBK_PARAMS_dbk_tau_cut      = $(DBK_TAU_LAYER)
+
 # The formatter start is OUT_START_DELAY of dbk_top, which follows from the
 # sorter and energy-sum latencies of the build, not the default of the module.
 # make elab fails when a value typed here differs from the elaborated dbk_top.

@@ -16,6 +16,8 @@ PNR_PARTS  := dbk_link_select dbk_lane_rx dbk_link_align dbk_link_rx_regs \
               dbk_tower_cal_assemble dbk_tower_cal_port dbk_tower_cal_bank \
               dbk_egamma_row dbk_egamma_window dbk_egamma_maxima \
               dbk_egamma_sums dbk_egamma_tile dbk_egamma_cut \
+              dbk_tau_row dbk_tau_window dbk_tau_maxima \
+              dbk_tau_sums dbk_tau_tile dbk_tau_cut \
               dbk_jet_feed dbk_jet_seed_frame dbk_jet_seed_vmax \
               dbk_jet_seed_hmax dbk_jet_seed_flag dbk_jet_sum \
               dbk_jet_batch dbk_jet_tile dbk_jet_cand
