@@ -201,6 +201,7 @@ package dbk_pkg;
   localparam int          OUT_EG_SLOT        = 16;
   localparam int          OUT_SUM_SLOT       = 32;
   localparam int          OUT_FAIL_SLOT      = 35;
+  localparam int          OUT_TAU_SLOT       = 37;
 
   // Output frame header, word 0
   localparam int OUT_HDR_MARKER_LSB = 52;
