@@ -18,6 +18,8 @@ module dbk_out_fmt
     input obj_t  [NUM_OBJECTS-1:0] jet_list_i,
     input logic                    eg_sort_valid_i,
     input obj_t  [NUM_OBJECTS-1:0] eg_list_i,
+    input logic                    tau_sort_valid_i,
+    input obj_t  [NUM_OBJECTS-1:0] tau_list_i,
     input logic                    sums_valid_i,
     input sums_t                   sums_i,
 
@@ -49,6 +51,7 @@ module dbk_out_fmt
   localparam int LANE_IDX_W     = $clog2(NUM_OUT_LANES);
   localparam int FAIL_SLOTS     = 2;
   localparam int SUM_FLAGS      = 4;
+  localparam int FLAG_BITS      = REC_FLAG_TAU_SAT_BIT + 1;
   // verilog_format: on
 
   typedef logic [OBJ_W-1:0] slot_t;
@@ -112,9 +115,11 @@ module dbk_out_fmt
   // --------------------------------------------------------------------------
   obj_t  [NUM_OBJECTS-1:0] jet_list_q;
   obj_t  [NUM_OBJECTS-1:0] eg_list_q;
+  obj_t  [NUM_OBJECTS-1:0] tau_list_q;
   sums_t                   sums_q;
   logic                    jet_seen_q;
   logic                    eg_seen_q;
+  logic                    tau_seen_q;
   logic                    sums_seen_q;
 
   always_ff @(posedge clk_i) begin
@@ -123,6 +128,9 @@ module dbk_out_fmt
     end
     if (eg_sort_valid_i) begin
       eg_list_q <= eg_list_i;
+    end
+    if (tau_sort_valid_i) begin
+      tau_list_q <= tau_list_i;
     end
     if (sums_valid_i) begin
       sums_q <= sums_i;
@@ -134,10 +142,12 @@ module dbk_out_fmt
     if (!rst_ni) begin
       jet_seen_q  <= 1'b0;
       eg_seen_q   <= 1'b0;
+      tau_seen_q  <= 1'b0;
       sums_seen_q <= 1'b0;
     end else begin
       jet_seen_q  <= jet_sort_valid_i || (jet_seen_q && !load);
       eg_seen_q   <= eg_sort_valid_i || (eg_seen_q && !load);
+      tau_seen_q  <= tau_sort_valid_i || (tau_seen_q && !load);
       sums_seen_q <= sums_valid_i || (sums_seen_q && !load);
     end
   end
@@ -184,15 +194,14 @@ module dbk_out_fmt
 
     record_d[REC_JET_WORD+:OBJ_SLOTS/2] = pack_objects(jet_list_q);
     record_d[REC_EG_WORD+:OBJ_SLOTS/2] = pack_objects(eg_list_q);
+    record_d[REC_TAU_WORD+:OBJ_SLOTS/2] = pack_objects(tau_list_q);
 
-    record_d[REC_FLAG_WORD][SUM_FLAGS+1:0] = {
-      any_sat(eg_list_q),
-      any_sat(jet_list_q),
-      sums_q.ey_sat,
-      sums_q.ex_sat,
-      sums_q.ht_sat,
-      sums_q.et_sat
+    record_d[REC_FLAG_WORD][SUM_FLAGS-1:0] = {
+      sums_q.ey_sat, sums_q.ex_sat, sums_q.ht_sat, sums_q.et_sat
     };
+    record_d[REC_FLAG_WORD][REC_FLAG_JET_SAT_BIT] = any_sat(jet_list_q);
+    record_d[REC_FLAG_WORD][REC_FLAG_EG_SAT_BIT] = any_sat(eg_list_q);
+    record_d[REC_FLAG_WORD][REC_FLAG_TAU_SAT_BIT] = any_sat(tau_list_q);
   end
 
   always_ff @(posedge clk_i) begin
@@ -225,6 +234,7 @@ module dbk_out_fmt
     slots                          = '0;
     slots[OUT_JET_SLOT+:OBJ_SLOTS] = record_q[REC_JET_WORD+:OBJ_SLOTS/2];
     slots[OUT_EG_SLOT+:OBJ_SLOTS]  = record_q[REC_EG_WORD+:OBJ_SLOTS/2];
+    slots[OUT_TAU_SLOT+:OBJ_SLOTS] = record_q[REC_TAU_WORD+:OBJ_SLOTS/2];
     slots[OUT_SUM_SLOT]            = record_q[REC_SUM_WORD][OBJ_W-1:0];
     slots[OUT_SUM_SLOT+1]          = record_q[REC_SUM_WORD][WORD_W-1:OBJ_W];
     slots[OUT_SUM_SLOT+2]          = slot_t'(record_q[REC_FLAG_WORD][SUM_FLAGS-1:0]);
@@ -234,7 +244,7 @@ module dbk_out_fmt
   end
 
   assign header_fail = |record_q[REC_FAIL_WORD];
-  assign header_sat  = |record_q[REC_FLAG_WORD][SUM_FLAGS+1:0];
+  assign header_sat  = |record_q[REC_FLAG_WORD][FLAG_BITS-1:0];
 
   always_comb begin
     for (int k = 0; k < NUM_OUT_LANES; k++) begin
@@ -321,19 +331,27 @@ module dbk_out_fmt
     $error("START_DELAY must be at least %0d", FRAME_LEAD + 1);
   end
 
+  if (OUT_TAU_SLOT + OBJ_SLOTS > OUT_SLOTS || OUT_FAIL_SLOT + FAIL_SLOTS > OUT_TAU_SLOT)
+  begin : g_bad_slots
+    $error("tau slots overlap the failed-lane mask or run past the frame");
+  end
+
   // Each result arrives once per window, after the previous load
   `DBK_ASSERT(jet_once_a, jet_sort_valid_i && !load |-> !jet_seen_q, clk_i, rst_ni)
   `DBK_ASSERT(eg_once_a, eg_sort_valid_i && !load |-> !eg_seen_q, clk_i, rst_ni)
+  `DBK_ASSERT(tau_once_a, tau_sort_valid_i && !load |-> !tau_seen_q, clk_i, rst_ni)
   `DBK_ASSERT(sums_once_a, sums_valid_i && !load |-> !sums_seen_q, clk_i, rst_ni)
 
   // Every result of a crossing is in before its frame is loaded
   `DBK_ASSERT(jet_in_time_a, load |-> jet_seen_q, clk_i, rst_ni)
   `DBK_ASSERT(eg_in_time_a, load |-> eg_seen_q, clk_i, rst_ni)
+  `DBK_ASSERT(tau_in_time_a, load |-> tau_seen_q, clk_i, rst_ni)
   `DBK_ASSERT(sums_in_time_a, load |-> sums_seen_q, clk_i, rst_ni)
 
   // A result belongs to a crossing already in flight
   `DBK_ASSERT(jet_has_xing_a, jet_sort_valid_i |-> !tag_empty, clk_i, rst_ni)
   `DBK_ASSERT(eg_has_xing_a, eg_sort_valid_i |-> !tag_empty, clk_i, rst_ni)
+  `DBK_ASSERT(tau_has_xing_a, tau_sort_valid_i |-> !tag_empty, clk_i, rst_ni)
   `DBK_ASSERT(sums_has_xing_a, sums_valid_i |-> !tag_empty, clk_i, rst_ni)
 
   // Tag queue, never full because it holds one crossing more than can be in

@@ -20,10 +20,11 @@ module tb_out_fmt;
   localparam int SLOTS        = 56;
   localparam int LANES        = NUM_OUT_LANES;
   localparam int FRAME_WORDS  = WORDS_PER_FRAME;
+  localparam int REC_WORDS    = 28;
 
   typedef logic [63:0] word_t;
   typedef word_t frame_t[LANES][FRAME_WORDS];
-  typedef word_t record_words_t[RECORD_WORDS];
+  typedef word_t record_words_t[REC_WORDS];
 
   // --------------------------------------------------------------------------
   // Clock and DUT
@@ -39,6 +40,8 @@ module tb_out_fmt;
   obj_t       [  NUM_OBJECTS-1:0] jet_list;
   logic                           eg_valid;
   obj_t       [  NUM_OBJECTS-1:0] eg_list;
+  logic                           tau_valid;
+  obj_t       [  NUM_OBJECTS-1:0] tau_list;
   logic                           sums_valid;
   sums_t                          sums;
   logic                           out_valid;
@@ -62,6 +65,8 @@ module tb_out_fmt;
       .jet_list_i      (jet_list),
       .eg_sort_valid_i (eg_valid),
       .eg_list_i       (eg_list),
+      .tau_sort_valid_i(tau_valid),
+      .tau_list_i      (tau_list),
       .sums_valid_i    (sums_valid),
       .sums_i          (sums),
       .out_valid_o     (out_valid),
@@ -79,6 +84,7 @@ module tb_out_fmt;
   lane_mask_t                   x_fail              [ NUM_XINGS];
   obj_t       [NUM_OBJECTS-1:0] x_jets              [ NUM_XINGS];
   obj_t       [NUM_OBJECTS-1:0] x_egs               [ NUM_XINGS];
+  obj_t       [NUM_OBJECTS-1:0] x_taus              [ NUM_XINGS];
   sums_t                        x_sums              [ NUM_XINGS];
   int                           x_first             [ NUM_XINGS];
   bit                           x_kept              [ NUM_XINGS];
@@ -87,6 +93,7 @@ module tb_out_fmt;
   int                           first_at            [MAX_CYCLES];
   int                           jet_at              [MAX_CYCLES];
   int                           eg_at               [MAX_CYCLES];
+  int                           tau_at              [MAX_CYCLES];
   int                           sums_at             [MAX_CYCLES];
 
   int                           reset_at;
@@ -112,14 +119,15 @@ module tb_out_fmt;
     return object;
   endfunction
 
-  // Crossings 3 to 6: every field at its largest value, every field clear,
-  // then the last lane and the last cluster alone, then the first jet alone
+  // Crossings 3 to 8: every field at its largest value, every field clear,
+  // then the last lane and the last cluster alone, the first jet alone, the
+  // last tau alone and saturated, and the first tau alone and not saturated
   function automatic void directed_crossing(input int n);
     obj_t full;
     full          = '1;
     full.phi      = OBJ_PHI_W'(CORE_PHI - 1);
     full.eta      = OBJ_ETA_W'(CORE_ETA - 1);
-    if (n < 3 || n > 6) begin
+    if (n < 3 || n > 8) begin
       return;
     end
     x_sums[n] = (n == 3) ? '1 : '0;
@@ -127,6 +135,15 @@ module tb_out_fmt;
     for (int i = 0; i < NUM_OBJECTS; i++) begin
       x_jets[n][i] = (n == 3) ? full : '0;
       x_egs[n][i]  = (n == 3) ? full : '0;
+      x_taus[n][i] = (n == 3) ? full : '0;
+    end
+    if (n == 7) begin
+      x_taus[n][NUM_OBJECTS-1] = full;
+    end
+    if (n == 8) begin
+      x_taus[n][0]          = full;
+      x_taus[n][0].sat      = 1'b0;
+      x_taus[n][0].reserved = '0;
     end
     if (n == 5) begin
       x_fail[n][NUM_LANES-1]   = 1'b1;
@@ -155,6 +172,7 @@ module tb_out_fmt;
     for (int i = 0; i < NUM_OBJECTS; i++) begin
       x_jets[n][i] = random_object();
       x_egs[n][i]  = random_object();
+      x_taus[n][i] = random_object();
     end
     x_sums[n].et     = 16'($urandom);
     x_sums[n].ht     = 16'($urandom);
@@ -179,6 +197,7 @@ module tb_out_fmt;
       first_at[c] = -1;
       jet_at[c]   = -1;
       eg_at[c]    = -1;
+      tau_at[c]   = -1;
       sums_at[c]  = -1;
     end
 
@@ -207,6 +226,7 @@ module tb_out_fmt;
       first_at[x_first[n]] = n;
       place(jet_at, x_first[n] + $urandom_range(WINDOW_LAST, WINDOW_FIRST), n);
       place(eg_at, x_first[n] + $urandom_range(WINDOW_LAST, WINDOW_FIRST), n);
+      place(tau_at, x_first[n] + $urandom_range(WINDOW_LAST, WINDOW_FIRST), n);
       place(sums_at, x_first[n] + $urandom_range(WINDOW_LAST, WINDOW_FIRST), n);
     end
   end
@@ -221,9 +241,11 @@ module tb_out_fmt;
     rows_first <= 1'b0;
     jet_valid  <= 1'b0;
     eg_valid   <= 1'b0;
+    tau_valid  <= 1'b0;
     sums_valid <= 1'b0;
     jet_list   <= jet_list;
     eg_list    <= eg_list;
+    tau_list   <= tau_list;
     sums       <= sums;
     if (cycle < MAX_CYCLES) begin
       if (first_at[cycle] >= 0) begin
@@ -239,6 +261,10 @@ module tb_out_fmt;
       if (eg_at[cycle] >= 0) begin
         eg_valid <= 1'b1;
         eg_list  <= x_egs[eg_at[cycle]];
+      end
+      if (tau_at[cycle] >= 0) begin
+        tau_valid <= 1'b1;
+        tau_list  <= x_taus[tau_at[cycle]];
       end
       if (sums_at[cycle] >= 0) begin
         sums_valid <= 1'b1;
@@ -278,7 +304,8 @@ module tb_out_fmt;
   function automatic void ref_record(input int n, output record_words_t words);
     logic jet_sat;
     logic eg_sat;
-    for (int w = 0; w < RECORD_WORDS; w++) begin
+    logic tau_sat;
+    for (int w = 0; w < REC_WORDS; w++) begin
       words[w] = '0;
     end
     words[0][11:0]  = x_tag[n].bcn;
@@ -290,11 +317,14 @@ module tb_out_fmt;
     words[2] = {x_sums[n].ey, x_sums[n].ex, x_sums[n].ht, x_sums[n].et};
     jet_sat  = 1'b0;
     eg_sat   = 1'b0;
+    tau_sat  = 1'b0;
     for (int i = 0; i < NUM_OBJECTS; i++) begin
       words[3+i/2][32*(i%2)+:32]  = object_word(x_jets[n][i]);
       words[11+i/2][32*(i%2)+:32] = object_word(x_egs[n][i]);
+      words[20+i/2][32*(i%2)+:32] = object_word(x_taus[n][i]);
       jet_sat |= x_jets[n][i].sat;
       eg_sat |= x_egs[n][i].sat;
+      tau_sat |= x_taus[n][i].sat;
     end
     words[19][0] = x_sums[n].et_sat;
     words[19][1] = x_sums[n].ht_sat;
@@ -302,6 +332,7 @@ module tb_out_fmt;
     words[19][3] = x_sums[n].ey_sat;
     words[19][4] = jet_sat;
     words[19][5] = eg_sat;
+    words[19][6] = tau_sat;
   endfunction
 
   function automatic void ref_frame(input int n, output frame_t frame);
@@ -315,7 +346,8 @@ module tb_out_fmt;
     for (int i = 0; i < NUM_OBJECTS; i++) begin
       slot[i]    = object_word(x_jets[n][i]);
       slot[16+i] = object_word(x_egs[n][i]);
-      any_sat |= x_jets[n][i].sat | x_egs[n][i].sat;
+      slot[37+i] = object_word(x_taus[n][i]);
+      any_sat |= x_jets[n][i].sat | x_egs[n][i].sat | x_taus[n][i].sat;
     end
     slot[32] = {x_sums[n].ht, x_sums[n].et};
     slot[33] = {x_sums[n].ey, x_sums[n].ex};
@@ -427,7 +459,7 @@ module tb_out_fmt;
           if (rec_seq !== x_tag[next_record].seq) begin
             fail($sformatf("crossing %0d record sequence %h", next_record, rec_seq));
           end
-          for (int w = 0; w < RECORD_WORDS; w++) begin
+          for (int w = 0; w < REC_WORDS; w++) begin
             if (rec[64*w+:64] !== words[w]) begin
               fail($sformatf(
                    "crossing %0d record word %0d: %h, expected %h",
@@ -464,6 +496,10 @@ module tb_out_fmt;
     digits[1] = 64'h39;
     if (ref_crc_bits(ref_crc_bits(16'hFFFF, digits[0], 64), digits[1], 8) != 16'h29B1) begin
       fail("reference CRC does not give the CRC-16/CCITT check value");
+    end
+
+    if ($bits(record_t) != 64 * REC_WORDS) begin
+      fail($sformatf("record of %0d bits, expected %0d words", $bits(record_t), REC_WORDS));
     end
 
     wait (cycle == MAX_CYCLES);
