@@ -90,7 +90,7 @@ module dbk_reg_master
   // --------------------------------------------------------------------------
   always_comb begin
     mapped = (bus_q.addr <= SPY_END)
-        || (bus_q.addr >= LANE_BASE && bus_q.addr <= RO_PHYS_END)
+        || (bus_q.addr >= LANE_BASE && bus_q.addr <= TAU_PHYS_END)
         || (bus_q.addr >= CAL_BASE && bus_q.addr <= CAL_END)
         || (bus_q.addr >= TRIG_BASE && bus_q.addr <= TRIG_END)
         || (bus_q.addr >= IN_SPY_BASE && bus_q.addr <= IN_SPY_END)

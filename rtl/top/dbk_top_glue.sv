@@ -21,6 +21,7 @@ module dbk_top_glue
     input  reg_rsp_t link_rsp_i,
     input  reg_rsp_t cal_rsp_i,
     input  reg_rsp_t egamma_rsp_i,
+    input  reg_rsp_t tau_rsp_i,
     input  reg_rsp_t jet_rsp_i,
     input  reg_rsp_t pileup_rsp_i,
     input  reg_rsp_t esums_rsp_i,
@@ -62,8 +63,8 @@ module dbk_top_glue
   // Response merge
   // --------------------------------------------------------------------------
   // Every unit drives an all-zero response outside its own answer.
-  assign reg_rsp_o = reg_rsp_t'(link_rsp_i | cal_rsp_i | egamma_rsp_i | jet_rsp_i | pileup_rsp_i
-                                | esums_rsp_i | readout_rsp_i | spy_rsp_i);
+  assign reg_rsp_o = reg_rsp_t'(link_rsp_i | cal_rsp_i | egamma_rsp_i | tau_rsp_i | jet_rsp_i
+                                | pileup_rsp_i | esums_rsp_i | readout_rsp_i | spy_rsp_i);
 
   // --------------------------------------------------------------------------
   // Jet objects
@@ -85,9 +86,10 @@ module dbk_top_glue
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  `DBK_ASSERT(reg_rsp_onehot_a, $onehot0({link_rsp_i.ready, cal_rsp_i.ready, egamma_rsp_i.ready,
-                                          jet_rsp_i.ready, pileup_rsp_i.ready, esums_rsp_i.ready,
-                                          readout_rsp_i.ready, spy_rsp_i.ready}), clk_i, rst_ni)
+  `DBK_ASSERT(reg_rsp_onehot_a,
+              $onehot0({link_rsp_i.ready, cal_rsp_i.ready, egamma_rsp_i.ready, tau_rsp_i.ready,
+                        jet_rsp_i.ready, pileup_rsp_i.ready, esums_rsp_i.ready,
+                        readout_rsp_i.ready, spy_rsp_i.ready}), clk_i, rst_ni)
 
   // An accept belongs to a crossing in RUNNING. The run state register still
   // shows STARTING in the accept cycle of the crossing that enters RUNNING.

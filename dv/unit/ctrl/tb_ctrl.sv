@@ -119,6 +119,7 @@ module tb_ctrl;
       .link_rsp_i   ('0),
       .cal_rsp_i    ('0),
       .egamma_rsp_i ('0),
+      .tau_rsp_i    ('0),
       .jet_rsp_i    ('0),
       .pileup_rsp_i ('0),
       .esums_rsp_i  ('0),
@@ -864,7 +865,7 @@ module tb_ctrl;
   logic [19:0] unmapped[] = '{
       20'h00300,
       20'h007FC,
-      20'h011C0,
+      20'h01200,
       20'h01FFC,
       20'h04100,
       20'h10000,
@@ -884,6 +885,8 @@ module tb_ctrl;
       20'h00840,
       20'h01140,
       20'h011BC,
+      20'h011C0,
+      20'h011FC,
       20'h02000,
       20'h03FFC,
       20'h04000,
@@ -911,6 +914,7 @@ module tb_ctrl;
     check(data[1:0] == RUN_STARTING, "START did not enter STARTING");
     apb_refused(1'b1, BCN_OFFSET_ADDR, 32'd3);
     apb_refused(1'b1, 20'h01080, 32'd3);
+    apb_refused(1'b1, 20'h011C0, 32'd3);
     apb_refused(1'b1, 20'h02000, 32'd3);
     apb_refused(1'b1, 20'h04000, 32'd3);
     apb_refused(1'b1, ORBIT_LENGTH_ADDR, 32'd100);
@@ -931,6 +935,7 @@ module tb_ctrl;
     after_boundary();
     apb_refused(1'b1, BCN_OFFSET_ADDR, 32'd3);
     apb_refused(1'b1, 20'h01040, 32'd30);
+    apb_refused(1'b1, 20'h011FC, 32'd1);
     apb_refused(1'b1, 20'h03FFC, 32'd1);
     apb_refused(1'b1, 20'h040FC, 32'd1);
     apb_refused(1'b1, ORBIT_LENGTH_ADDR, 32'd100);
