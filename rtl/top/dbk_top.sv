@@ -58,12 +58,23 @@ module dbk_top
   localparam int EG_LIST_DELAY   = dbk_egamma_pkg::EG_LAST_BATCH_DELAY
                                    + dbk_sorter_pkg::sorter_latency(EG_BATCH, CORE_GROUPS,
                                                                     NUM_OBJECTS);
+  localparam int TAU_LIST_DELAY  = dbk_egamma_pkg::EG_LAST_BATCH_DELAY
+                                   + dbk_sorter_pkg::sorter_latency(EG_BATCH, CORE_GROUPS,
+                                                                    NUM_OBJECTS);
   localparam int JET_LIST_DELAY  = dbk_jet_pkg::JET_LAST_BATCH_DELAY
                                    + dbk_sorter_pkg::sorter_latency(JET_BATCH, CORE_GROUPS,
                                                                     NUM_OBJECTS);
   localparam int OUT_START_DELAY = FMT_RESULT_LEAD + dbk_sorter_pkg::max_int(
       dbk_sorter_pkg::max_int(EG_LIST_DELAY, JET_LIST_DELAY), dbk_esums_pkg::ESUMS_DONE_DELAY);
   // verilog_format: on
+
+  // The tau list is left out of OUT_START_DELAY, so it must be ready exactly
+  // when the cluster list is, at every build.
+  if (TAU_LIST_DELAY != EG_LIST_DELAY) begin : g_tau_timing
+    $error(
+        "tau list delay %0d differs from the cluster list delay %0d", TAU_LIST_DELAY, EG_LIST_DELAY
+    );
+  end
 
   // --------------------------------------------------------------------------
   // Core reset
@@ -96,6 +107,7 @@ module dbk_top
   reg_rsp_t                                         link_rsp;
   reg_rsp_t                                         cal_rsp;
   reg_rsp_t                                         egamma_rsp;
+  reg_rsp_t                                         tau_rsp;
   reg_rsp_t                                         jet_rsp;
   reg_rsp_t                                         pileup_rsp;
   reg_rsp_t                                         esums_rsp;
@@ -131,6 +143,9 @@ module dbk_top
   logic                                             eg_valid;
   logic                                             eg_first;
   eg_batch_t                                        eg_batch;
+  logic                                             tau_valid;
+  logic                                             tau_first;
+  eg_batch_t                                        tau_batch;
   logic                                             jet_valid;
   logic                                             jet_first;
   jet_cand_t    [     JET_BATCH-1:0]                jet_cand;
@@ -141,6 +156,8 @@ module dbk_top
   obj_list_t                                        jet_list;
   logic                                             eg_sort_valid;
   obj_list_t                                        eg_list;
+  logic                                             tau_sort_valid;
+  obj_list_t                                        tau_list;
   logic                                             sums_valid;
   sums_t                                            sums;
 
@@ -198,6 +215,7 @@ module dbk_top
       .link_rsp_i   (link_rsp),
       .cal_rsp_i    (cal_rsp),
       .egamma_rsp_i (egamma_rsp),
+      .tau_rsp_i    (tau_rsp),
       .jet_rsp_i    (jet_rsp),
       .pileup_rsp_i (pileup_rsp),
       .esums_rsp_i  (esums_rsp),
@@ -291,6 +309,24 @@ module dbk_top
       .eg_batch_o  (eg_batch)
   );
 
+  dbk_egamma #(
+      .LAYER(dbk_egamma_pkg::EG_LAYER_TOTAL)
+  ) u_tau (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .rows_valid_i(rows_valid),
+      .rows_group_i(rows_group),
+      .rows_first_i(rows_first),
+      .rows_flush_i(rows_flush),
+      .rows_i      (rows),
+      .cfg_commit_i(cfg_commit),
+      .reg_req_i   (reg_req),
+      .reg_rsp_o   (tau_rsp),
+      .eg_valid_o  (tau_valid),
+      .eg_first_o  (tau_first),
+      .eg_batch_o  (tau_batch)
+  );
+
   dbk_pileup u_pileup (
       .clk_i       (clk_i),
       .rst_ni      (core_rst_n),
@@ -355,6 +391,20 @@ module dbk_top
       .out_list_o (eg_list)
   );
 
+  dbk_sorter #(
+      .BATCH      (EG_BATCH),
+      .NUM_BATCHES(CORE_GROUPS),
+      .NUM_OUT    (NUM_OBJECTS)
+  ) u_tau_sorter (
+      .clk_i      (clk_i),
+      .rst_ni     (core_rst_n),
+      .in_valid_i (tau_valid),
+      .in_first_i (tau_first),
+      .in_batch_i (tau_batch),
+      .out_valid_o(tau_sort_valid),
+      .out_list_o (tau_list)
+  );
+
   // --------------------------------------------------------------------------
   // Energy sums
   // --------------------------------------------------------------------------
@@ -390,6 +440,8 @@ module dbk_top
       .jet_list_i      (jet_list),
       .eg_sort_valid_i (eg_sort_valid),
       .eg_list_i       (eg_list),
+      .tau_sort_valid_i(tau_sort_valid),
+      .tau_list_i      (tau_list),
       .sums_valid_i    (sums_valid),
       .sums_i          (sums),
       .out_valid_o     (out_valid_o),
@@ -454,6 +506,11 @@ module dbk_top
   // Invariants
   // --------------------------------------------------------------------------
   `DBK_ASSERT_KNOWN(out_valid_known_a, out_valid_o, clk_i, core_rst_n)
+
+  // Tau batches and lists in the cycles of the cluster ones
+  `DBK_ASSERT(tau_batch_in_step_a, (tau_valid == eg_valid) && (tau_first == eg_first), clk_i,
+              core_rst_n)
+  `DBK_ASSERT(tau_list_in_step_a, tau_sort_valid == eg_sort_valid, clk_i, core_rst_n)
   `DBK_ASSERT_KNOWN(ro_tvalid_known_a, ro_tvalid_o, clk_i, core_rst_n)
 
 endmodule
