@@ -23,16 +23,22 @@ synchronized core reset, except the APB half of ``dbk_ctrl``.
    dbk_link_rx       Lane receivers, frame slots, alignment, lane counters
    dbk_tower_cal     Calibration tables, assembly buffer, stream register
    dbk_tower_stream  Row-group stream of the calibrated array
-   dbk_egamma        Electron/photon finder, 2x2 tile candidates
+   dbk_egamma        Electron/photon finder and tau finder (two instances), 2x2
+                     tile candidates
    dbk_jet           Jet finder, 4x4 tile candidates, pile-up subtraction
    dbk_pileup        Row densities and per-row subtraction terms
-   dbk_sorter        Feed-forward partial sorting network (two instances)
+   dbk_sorter        Feed-forward partial sorting network (three instances)
    dbk_esums         ET, HT, Ex and Ey
    dbk_out_fmt       Output lane frames and the readout record
    dbk_readout       Latency buffer, derandomizer, AXI4-Stream serializer
    dbk_spy           Input and output spies, playback
    dbk_top_glue      Accept register, register response merge, jet objects
    ================  ===========================================================
+
+The electron/photon finder ``u_egamma`` and the tau finder ``u_tau`` are two
+instances of ``dbk_egamma`` on the same row-group stream. The parameter LAYER
+selects the layer of the seeds and clusters, EG_LAYER_EM for ``u_egamma`` and
+EG_LAYER_TOTAL for ``u_tau``, and each instance has its own register block.
 
 ``dbk_top`` holds only instances and wiring. The little logic between units is
 placed in ``dbk_top_glue``: the register that carries each accept to the
@@ -103,7 +109,7 @@ are given below.
    dbk_readout       0x00100-0x001FF, 0x01180-0x011BF
    dbk_spy           0x00200-0x002FF, 0x40000-0x5FFFF, 0x60000-0x63FFF
    dbk_link_rx       0x00800-0x00FFF, 0x01040-0x0107F
-   dbk_egamma        0x01080-0x010BF
+   dbk_egamma        0x01080-0x010BF (``u_egamma``), 0x011C0-0x011FF (``u_tau``)
    dbk_jet           0x010C0-0x010FF
    dbk_pileup        0x01100-0x0113F
    dbk_esums         0x01140-0x0117F, 0x04000-0x040FF
@@ -175,8 +181,9 @@ rows of PHI towers, element 0 being row 4g. Two idle cycles follow.
 
 The finders consume the stream and emit one batch of candidates per core row
 group, in group order, each with a valid pulse. A jet batch holds the
-JET_BATCH tiles of one tile row and a cluster batch the EG_BATCH tiles of two
-tile rows, element i being tile b * BATCH + i. An empty tile is the all-zero
+JET_BATCH tiles of one tile row and a cluster or tau batch the EG_BATCH tiles
+of two tile rows, element i being tile b * BATCH + i. The tau batches leave
+``u_tau`` in the same cycles as the cluster batches leave ``u_egamma``. An empty tile is the all-zero
 object. ``dbk_sorter`` derives the tile index of a candidate from its batch and
 position and pulses its valid with the sorted list. ``dbk_esums`` pulses its
 valid with the four sums.
@@ -201,20 +208,22 @@ leaves at T0+32, 13 cycles inside the 45 cycles that the specification allows.
    ==============================================  =========
    Calibration of word 8, stream register load     T0+4
    Row groups and flush group sent                 T0+11
-   Electron/photon batches                         T0+16
+   Electron/photon and tau batches                 T0+16
    Pile-up terms of the last rows                  T0+17
    Jet batches with subtraction                    T0+19
    Energy sums                                     T0+22
    Jet sorter                                      T0+27
-   Cluster sorter                                  T0+29
+   Cluster and tau sorters                         T0+29
    First output word                               T0+32
    ==============================================  =========
 
-The cycles were read from the top-level simulation (make top-smoke), and the
-sorter rows follow from the sorter latency of section 7.3. ``dbk_top``
-derives OUT_START_DELAY from constants that each unit package defines in cycles
-after ``rows_first``, and from the two sorter latencies. The constants are given
-in the table below.
+The cycles were read from the top-level simulation (make top-smoke) before
+the tau finder was added, and the sorter rows follow from the sorter latency of
+section 7.3. The tau rows equal the cluster rows, because assertions in
+``dbk_top`` require the tau batches and the tau list to be valid in exactly the
+cycles of the cluster ones. ``dbk_top`` derives OUT_START_DELAY from constants
+that each unit package defines in cycles after ``rows_first``, and from the
+sorter latencies. The constants are given in the table below.
 
 .. table:: Unit timing constants
 
@@ -230,6 +239,9 @@ The formatter must hold every result three cycles before word 0 (section 5), so
 OUT_START_DELAY is the latest result plus 3. The latest result is the cluster
 list in the default build and the sums in the small build, which gives 27
 cycles after ``rows_first`` in the default build and 17 in the small build.
+The tau list is not a term of OUT_START_DELAY. Its delay is computed like that
+of the cluster list, and the build stops at elaboration when the two differ, so
+the taus leave the latency unchanged at every build.
 
 ``dbk_esums`` sums the towers of a core row group in ESUMS_ROW_STAGES register
 stages and the jet batches in ESUMS_HT_STAGES stages, both in
@@ -280,8 +292,8 @@ leaves exactly then.
 ``dbk_out_fmt`` keeps the tag and failed-lane mask of each crossing from
 ``rows_first`` in a four-entry queue, an instance of the common flip-flop FIFO
 cell ``dbk_fifo``. A pulse delay line of START_DELAY - 2 cycles marks the load
-cycle L, in which the captured jet list, cluster list and sums are assembled
-into the 20-word record register. The record register drives ``rec_o`` and is
+cycle L, in which the captured jet, cluster and tau lists and the sums are
+assembled into the 28-word record register. The record register drives ``rec_o`` and is
 read by the word sequencer, which produces words 0 to 7 of all four lanes in
 cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each lane is
 updated by one 64-bit parallel step per word. Each CRC bit is the XOR of a
@@ -304,7 +316,7 @@ the table below.
    Word 0 of the output frame          R + START_DELAY
    ==================================  ==========================================
 
-The three results of a crossing must therefore arrive within one window of nine
+The four results of a crossing must therefore arrive within one window of nine
 cycles, and an early branch is delayed upstream. START_DELAY must be at least 3.
 Concurrent assertions check the window of every result.
 
@@ -363,8 +375,11 @@ sink always ready is given below.
 ------------
 
 ``dbk_sorter`` is a feed-forward network of compare-exchange elements. One
-instance sorts the jet candidates and one the cluster candidates, and both come
-from the one module, whose shape follows from BATCH, NUM_BATCHES and NUM_OUT.
+instance sorts the jet candidates, one the cluster candidates and one the tau
+candidates, and all three come from the one module, whose shape follows from
+BATCH, NUM_BATCHES and NUM_OUT. The tau sorter ``u_tau_sorter`` has the
+parameters of the cluster sorter ``u_eg_sorter``, so its shape and latency are
+those of the cluster rows below.
 
 Every compare-exchange orders two entries by the key {valid, E_T, inverted tile
 index} and places the larger key on the lower-numbered wire. The tile index is
@@ -425,8 +440,10 @@ nodes times comparators per node for each tree level.
    ========  ========  ==========  ============  ================  ===========  ======  =======
    default   jet       4 x 8       19, 6         2 x 32, 1 x 48    131          15      8
    default   cluster   4 x 32      174, 15       2 x 48, 1 x 48    318          25      13
+   default   tau       4 x 32      174, 15       2 x 48, 1 x 48    318          25      13
    small     jet       1 x 2       1, 1          none              1            1       1
    small     cluster   1 x 8       19, 6         none              19           6       3
+   small     tau       1 x 8       19, 6         none              19           6       3
    ========  ========  ==========  ============  ================  ===========  ======  =======
 
 The stages column is also the sorter latency in cycles. The default build keeps
@@ -438,9 +455,10 @@ half-cleaner levels, and a node of two 8-entry lists has the 32 half-cleaner
 comparators only. ``make unit-sorter`` prints the levels, comparators and
 latency of every shape it tests.
 
-Both instances of the default build were synthesized in the whole build and
-timed alone with the input and output budgets of the block constraints. The
-results are given in the table below.
+The jet and cluster instances of the default build were synthesized in the
+whole build and timed alone with the input and output budgets of the block
+constraints, before the tau sorter was added. The results are given in the
+table below.
 
 .. table:: Sorter synthesis, default build
 
