@@ -10,16 +10,17 @@ module tb_readout;
   // Test settings
   // --------------------------------------------------------------------------
   localparam int FIRST_XING_CYCLE = 20;
-  localparam int ACCEPT_DELAY     = 2;
-  localparam int RECORD_DELAY     = 87;
-  localparam int ORBIT_XINGS      = 3564;
-  localparam int ROWS             = LATENCY_ROWS;
-  localparam int SLOTS            = DERAND_SLOTS;
-  localparam int BUSY_FREE        = 4;
-  localparam int LOST_MAX         = 4095;
-  localparam int RATE_WINDOW      = 128;
-  localparam int RATE_LIMIT       = 8;
-  localparam int WATCHDOG_CYCLES  = 400000;
+  localparam int ACCEPT_DELAY = 2;
+  localparam int RECORD_DELAY = 87;
+  localparam int ORBIT_XINGS = 3564;
+  localparam int ROWS = LATENCY_ROWS;
+  localparam int SLOTS = DERAND_SLOTS;
+  localparam int BUSY_FREE = 4;
+  localparam int LOST_MAX = 4095;
+  localparam int RATE_WINDOW = 128;
+  localparam int RATE_LIMIT = 8;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WINDOW_SPAN = 2;
 
   typedef enum int {
     ACC_NONE,
@@ -45,6 +46,13 @@ module tb_readout;
     int                  post;
     int                  lost;
     bit [MAX_WINDOW-1:0] cut;
+    int                  accept_xing;
+    int                  accept_cycle;
+    int                  first_cycle;
+    int                  last_cycle;
+    int                  idle_mark;
+    int                  not_ready_mark;
+    sink_mode_e          sink;
   } event_t;
 
   typedef struct {
@@ -130,15 +138,15 @@ module tb_readout;
   bit                       reset_request = 1'b0;
   bit                       clear_request = 1'b0;
   bit                       clear_at_accept = 1'b0;
-  int                       recent                      [   $];
+  int                       recent                        [           $];
   int                       pending_acc_cycle = -1;
   int                       acc_xing = 0;
   int unsigned              next_event = 0;
   int                       next_start = FIRST_XING_CYCLE;
   int                       move_length = 0;
   int                       move_percent = 0;
-  due_t                     acc_due                     [   $];
-  due_t                     write_due                   [   $];
+  due_t                     acc_due                       [           $];
+  due_t                     write_due                     [           $];
 
   int                       cfg_l1 = 100;
   int                       cfg_pre = 0;
@@ -146,13 +154,13 @@ module tb_readout;
   int                       shadow_l1 = 100;
   int                       shadow_pre = 0;
   int                       shadow_post = 0;
-  int                       row_xing                    [ROWS];
-  int                       row_cut                     [ROWS];
+  int                       row_xing                      [        ROWS];
+  int                       row_cut                       [        ROWS];
 
   // --------------------------------------------------------------------------
   // Reference model and scoreboard
   // --------------------------------------------------------------------------
-  event_t                   expected                    [   $];
+  event_t                   expected                      [           $];
   int                       outstanding = 0;
   int                       lost_since = 0;
   int                       word_index = 0;
@@ -175,8 +183,19 @@ module tb_readout;
   int                       copy_collisions = 0;
   int                       clears_with_count = 0;
   int                       max_outstanding = 0;
-  int                       last_done_cycle = -1;
-  int                       full_rate_cycles = 0;
+  // Rate of events queued behind each other, by window length
+  int                       idle_total = 0;
+  int                       not_ready_total = 0;
+  bit                       have_previous = 1'b0;
+  event_t                   previous;
+  int                       ready_pairs                   [1:MAX_WINDOW];
+  int                       ready_cycles                  [1:MAX_WINDOW];
+  int                       half_pairs                    [1:MAX_WINDOW];
+  int                       half_cycles                   [1:MAX_WINDOW];
+  int                       burst_first = -1;
+  int                       bursts = 0;
+  int                       burst_cycles = 0;
+  int                       burst_longest = 0;
   int                       acc_taken_at = -1;
   int                       acc_dropped_at = -1;
   int                       moves = 0;
@@ -193,35 +212,109 @@ module tb_readout;
     end
   endtask
 
+  // Record and word of an event word past the header. Every crossing of the
+  // window sends words 0 to 19, and crossing t also its tau words 20 to 27.
+  function automatic void locate(input event_t e, input int index, output int record,
+                                 output int word);
+    int offset;
+    offset = index - EVENT_HEADER_WORDS;
+    record = 0;
+    while (offset >= ((record == e.pre) ? RECORD_WORDS : REC_BASE_WORDS)) begin
+      offset -= (record == e.pre) ? RECORD_WORDS : REC_BASE_WORDS;
+      record++;
+    end
+    word = offset;
+  endfunction
+
   function automatic logic [WORD_W-1:0] expected_word(input event_t e, input int index);
     int record;
+    int word;
     if (index == 0) begin
       return {12'(e.lost), 2'(e.post), 2'(e.pre), 4'h0, 12'(e.t % ORBIT_XINGS), 32'(e.event_num)};
     end
     if (index == 1) begin
       return {23'h0, SEQ_W'(e.t % ROWS), 32'(e.t / ORBIT_XINGS + 7)};
     end
-    record = (index - EVENT_HEADER_WORDS) / RECORD_WORDS;
-    return record_word(e.t - e.pre + record, (index - EVENT_HEADER_WORDS) % RECORD_WORDS);
+    locate(e, index, record, word);
+    return record_word(e.t - e.pre + record, word);
   endfunction
 
   // Bits that come from a record whose crossing was cut short by a phase move
   // are undefined, and so are the header fields taken from crossing t
   function automatic logic [WORD_W-1:0] undefined_bits(input event_t e, input int index);
     int record;
+    int word;
     if (index < EVENT_HEADER_WORDS) begin
       if (!e.cut[e.pre]) begin
         return '0;
       end
       return (index == 0) ? {20'h0, 12'hFFF, 32'h0} : {23'h0, {SEQ_W{1'b1}}, 32'hFFFF_FFFF};
     end
-    record = (index - EVENT_HEADER_WORDS) / RECORD_WORDS;
+    locate(e, index, record, word);
     return e.cut[record] ? '1 : '0;
   endfunction
 
   function automatic int event_words(input event_t e);
-    return EVENT_HEADER_WORDS + RECORD_WORDS * (e.pre + e.post + 1);
+    return EVENT_HEADER_WORDS + REC_BASE_WORDS * (e.pre + e.post + 1) + REC_TAU_WORDS;
   endfunction
+
+  // An event is queued behind the one before when its accept was taken no
+  // later than the first word of that one. With the sink ready in every
+  // cycle, no cycle from the first word of an event to the last word of the
+  // event queued behind it may go without a word.
+  task automatic measure_rate(input event_t e);
+    int length;
+    int spacing;
+    bit queued;
+    bit ready;
+    length = e.pre + e.post + 1;
+    if (not_ready_total == e.not_ready_mark && idle_total != e.idle_mark) begin
+      fail($sformatf(
+           "event %0d: %0d idle cycles inside the event with the sink always ready",
+           e.event_num,
+           idle_total - e.idle_mark
+           ));
+    end
+    if (have_previous) begin
+      queued  = (e.accept_cycle <= previous.first_cycle);
+      ready   = (not_ready_total == previous.not_ready_mark);
+      spacing = e.last_cycle - previous.last_cycle;
+      if (queued && ready) begin
+        if (idle_total != previous.idle_mark) begin
+          fail($sformatf(
+               "events %0d and %0d: %0d idle cycles back to back",
+               previous.event_num,
+               e.event_num,
+               idle_total - previous.idle_mark
+               ));
+        end
+        if (previous.pre + previous.post + 1 == length) begin
+          ready_pairs[length]++;
+          ready_cycles[length] += spacing;
+        end
+      end
+      if (queued && e.sink == SINK_HALF && previous.sink == SINK_HALF &&
+          previous.pre + previous.post + 1 == length) begin
+        half_pairs[length]++;
+        half_cycles[length] += spacing;
+      end
+    end
+    previous      = e;
+    have_previous = 1'b1;
+
+    // Bursts of the peak pattern, first word of the first event to last word of the last
+    if (acc_mode == ACC_PEAK && e.sink == SINK_HALF) begin
+      if (e.accept_xing % RATE_WINDOW == 0) begin
+        burst_first = e.first_cycle;
+      end else if (e.accept_xing % RATE_WINDOW == RATE_LIMIT - 1 && burst_first >= 0) begin
+        bursts++;
+        burst_cycles += e.last_cycle - burst_first + 1;
+        burst_longest = (e.last_cycle - burst_first + 1 > burst_longest)
+            ? e.last_cycle - burst_first + 1 : burst_longest;
+        burst_first = -1;
+      end
+    end
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -234,6 +327,8 @@ module tb_readout;
       ro_lost       = 0;
       ro_events     = 0;
       acc_taken_at  = -1;
+      have_previous = 1'b0;
+      burst_first   = -1;
       if (tvalid || busy) begin
         fail("readout port active during reset");
       end
@@ -252,6 +347,8 @@ module tb_readout;
         fail($sformatf("busy %b with %0d slots taken", busy, outstanding));
       end
       busy_cycles += int'(busy);
+      idle_total += int'(!tvalid);
+      not_ready_total += int'(!tready);
 
       // Words leave first, so a slot freed in this cycle serves an accept below
       if (tvalid && tready) begin
@@ -275,21 +372,17 @@ module tb_readout;
                  last
                  ));
           end
+          if (word_index == 0) begin
+            expected[0].first_cycle    = cycle;
+            expected[0].idle_mark      = idle_total;
+            expected[0].not_ready_mark = not_ready_total;
+            expected[0].sink           = sink_mode;
+          end
           words_checked++;
           word_index++;
           if (last) begin
-            // Spacing of back-to-back three-record events with the sink always ready
-            if (sink_mode == SINK_ALWAYS && expected.size() > 1 && last_done_cycle >= 0 &&
-                event_words(
-                    expected[0]
-                ) == event_words(
-                    expected[1]
-                ) && event_words(
-                    expected[0]
-                ) == EVENT_HEADER_WORDS + MAX_WINDOW * RECORD_WORDS) begin
-              full_rate_cycles = cycle - last_done_cycle;
-            end
-            last_done_cycle = cycle;
+            expected[0].last_cycle = cycle;
+            measure_rate(expected[0]);
             expected.pop_front();
             word_index = 0;
             outstanding--;
@@ -316,7 +409,9 @@ module tb_readout;
           if (lost_since == LOST_MAX) begin
             saturated_takes++;
           end
-          e.cut       = '0;
+          e.cut          = '0;
+          e.accept_xing  = acc_xing;
+          e.accept_cycle = cycle;
           if ((e.t - e.pre) / ROWS != (e.t + e.post) / ROWS) begin
             wrap_windows++;
           end
@@ -714,6 +809,20 @@ module tb_readout;
     reg_read(20'h00104, ro_lost);
   endtask
 
+  // Accepts in every crossing with the sink always ready keep the
+  // derandomizer full, so events leave back to back, at every window
+  task automatic back_to_back();
+    for (int pre = 0; pre <= WINDOW_SPAN; pre++) begin
+      for (int post = 0; pre + post <= WINDOW_SPAN; post++) begin
+        configure(100, pre, post);
+        sink_mode = SINK_ALWAYS;
+        acc_mode  = ACC_EVERY;
+        run_crossings(300);
+        drain();
+      end
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
@@ -776,6 +885,8 @@ module tb_readout;
     run_crossings(1200);
     drain();
 
+    back_to_back();
+
     // Full derandomizer, drops while busy, recovery
     record_delay = RECORD_DELAY;
     configure(100, 1, 1);
@@ -828,8 +939,8 @@ module tb_readout;
     drain();
     reg_read(20'h00104, ro_lost);
     if (close_drops != CROSSING_CYCLES - 1) begin
-      fail($sformatf("%0d accepts dropped after %0d cut crossings", close_drops,
-                     CROSSING_CYCLES - 1));
+      fail($sformatf("%0d accepts dropped after %0d cut crossings", close_drops, CROSSING_CYCLES - 1
+           ));
     end
 
     // Random phase moves, first with a derandomizer that is seldom full
@@ -888,7 +999,20 @@ module tb_readout;
 
     $display("accepts %0d, dropped %0d, events %0d, words %0d", taken, dropped, events_checked,
              words_checked);
-    $display("cycles per back-to-back 62-word event, sink always ready: %0d", full_rate_cycles);
+    for (int length = 1; length <= MAX_WINDOW; length++) begin
+      $display(
+          "%0d-crossing windows: %0d back-to-back pairs, sink always ready, %0d cycles per event (%0d words); sink half ready %0d pairs, %0d cycles per event",
+          length, ready_pairs[length],
+          (ready_pairs[length] == 0) ? 0 : ready_cycles[length] / ready_pairs[length],
+          EVENT_HEADER_WORDS + REC_BASE_WORDS * length + REC_TAU_WORDS, half_pairs[length],
+          (half_pairs[length] == 0) ? 0 : half_cycles[length] / half_pairs[length]);
+      if (ready_pairs[length] < 20) begin
+        fail($sformatf("%0d back-to-back pairs of %0d-crossing windows", ready_pairs[length], length
+             ));
+      end
+    end
+    $display("peak bursts of eight events, sink half ready: %0d, mean %0d cycles, longest %0d",
+             bursts, (bursts == 0) ? 0 : burst_cycles / bursts, burst_longest);
     $display("same-cycle frees %0d, late frees %0d, windows across the wrap %0d", same_cycle_frees,
              late_frees, wrap_windows);
     $display("record writes during a window copy %0d, clears with a drop %0d", copy_collisions,
@@ -900,7 +1024,7 @@ module tb_readout;
              saturated_takes, status_reads);
     if (same_cycle_frees == 0 || late_frees == 0 || wrap_windows == 0 || copy_collisions == 0 ||
         clears_with_count == 0 || close_takes == 0 || cut_records == 0 || saturated_takes == 0 ||
-        status_reads != SLOTS + 1) begin
+        status_reads != SLOTS + 1 || bursts == 0) begin
       fail("a directed case was never reached");
     end
     if (errors == 0) begin
