@@ -17,12 +17,14 @@ module dbk_readout_chk
     input logic [  SEQ_W-1:0] acc_seq_i,
     input logic [EVENT_W-1:0] acc_event_i,
 
-    input logic [EVENT_W-1:0] ro_event_i,
-    input logic [ LOST_W-1:0] ro_lost_i,
-    input logic               ro_tvalid_i,
-    input logic               ro_tlast_i,
-    input logic               ro_tready_i,
-    input logic               busy_i,
+    input logic [ EVENT_W-1:0] ro_event_i,
+    input logic [  LOST_W-1:0] ro_lost_i,
+    input logic [WINDOW_W-1:0] ro_pre_i,
+    input logic [WINDOW_W-1:0] ro_post_i,
+    input logic                ro_tvalid_i,
+    input logic                ro_tlast_i,
+    input logic                ro_tready_i,
+    input logic                busy_i,
 
     input logic [       SEQ_W-1:0] l1_latency_i,
     input logic [    WINDOW_W-1:0] pre_i,
@@ -126,6 +128,39 @@ module dbk_readout_chk
   // Held events keep the port busy
   `DBK_ASSERT(held_event_progress_a, idle_q < IDLE_W'(IDLE_LIMIT), clk_i, rst_ni)
 
+  // --------------------------------------------------------------------------
+  // Event length and words without gaps
+  // --------------------------------------------------------------------------
+  // Words 0 to 19 of every crossing of the window and the tau words of
+  // crossing t follow the two header words
+  localparam int EVENT_MAX_W = $clog2(EVENT_HEADER_WORDS + RECORD_WORDS * MAX_WINDOW + 1);
+
+  logic [EVENT_MAX_W-1:0] word_index_q;
+  logic [EVENT_MAX_W-1:0] length_q;
+  logic [EVENT_MAX_W-1:0] length;
+
+  assign length = first ? EVENT_MAX_W'(EVENT_HEADER_WORDS + REC_TAU_WORDS)
+      + EVENT_MAX_W'(REC_BASE_WORDS) * (EVENT_MAX_W'(ro_pre_i) + EVENT_MAX_W'(ro_post_i) + 1'b1)
+      : length_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_index_q <= '0;
+      length_q     <= '0;
+    end else if (ro_tvalid_i && ro_tready_i) begin
+      word_index_q <= ro_tlast_i ? '0 : word_index_q + 1'b1;
+      length_q     <= length;
+    end
+  end
+
+  `DBK_ASSERT(event_length_a,
+              ro_tvalid_i && ro_tready_i |-> ro_tlast_i == (word_index_q + 1'b1 == length), clk_i,
+              rst_ni)
+
+  // Once its first word is taken, every word of an event is offered in the
+  // next cycle
+  `DBK_ASSERT(event_no_gap_a, in_event_q |-> ro_tvalid_i, clk_i, rst_ni)
+
   // An accept is taken whenever a slot is free and the last accept taken is
   // at least a crossing back, and busy tracks the count
   `DBK_ASSERT(accept_taken_when_free_a, acc_valid_i |-> (take_i == expect_take), clk_i, rst_ni)
@@ -156,12 +191,14 @@ module dbk_readout_chk
   logic [    REC_IDX_W-1:0] copy_row_q;
   logic                     copy_last;
   logic [ DERAND_IDX_W-1:0] fill_slot_q;
-  logic [ DERAND_IDX_W-1:0] drain_slot_q;
+  logic [ DERAND_IDX_W-1:0] read_slot_q;
   logic [ DERAND_CNT_W-1:0] filled_q;
+  logic [ DERAND_CNT_W-1:0] unread_q;
   logic [    REC_IDX_W-1:0] slot_rows_q      [DERAND_SLOTS];
   logic [    REC_IDX_W-1:0] read_row_q;
+  logic                     read_slot_end;
   logic [DERAND_ADDR_W-1:0] fill_row;
-  logic [DERAND_ADDR_W-1:0] drain_row;
+  logic [DERAND_ADDR_W-1:0] read_row;
 
   assign rec_crossing = any_record_q
       ? last_crossing_q + CROSSING_W'(SEQ_W'(rec_seq_i - last_crossing_q[SEQ_W-1:0]))
@@ -172,8 +209,9 @@ module dbk_readout_chk
   assign copy_last = (copy_row_q + 1'b1 == copy_rows_q);
   assign fill_row = DERAND_ADDR_W'(fill_slot_q) * DERAND_ADDR_W'(MAX_WINDOW)
       + DERAND_ADDR_W'(copy_row_q);
-  assign drain_row = DERAND_ADDR_W'(drain_slot_q) * DERAND_ADDR_W'(MAX_WINDOW)
+  assign read_row = DERAND_ADDR_W'(read_slot_q) * DERAND_ADDR_W'(MAX_WINDOW)
       + DERAND_ADDR_W'(read_row_q);
+  assign read_slot_end = (read_row_q + 1'b1 == slot_rows_q[read_slot_q]);
 
   // The stored crossing follows the macro port, so that a write lost or
   // misplaced on its way into the buffer leaves the row stale
@@ -208,8 +246,9 @@ module dbk_readout_chk
       copy_rows_q      <= '0;
       copy_row_q       <= '0;
       fill_slot_q      <= '0;
-      drain_slot_q     <= '0;
+      read_slot_q      <= '0;
       filled_q         <= '0;
+      unread_q         <= '0;
       read_row_q       <= '0;
       for (int s = 0; s < DERAND_SLOTS; s++) begin
         slot_rows_q[s] <= '0;
@@ -229,13 +268,15 @@ module dbk_readout_chk
         slot_rows_q[fill_slot_q] <= copy_rows_q;
         fill_slot_q              <= fill_slot_q + 1'b1;
       end
-      if (done) begin
-        drain_slot_q <= drain_slot_q + 1'b1;
-        read_row_q   <= '0;
+      if (ser_grant_i && read_slot_end) begin
+        read_slot_q <= read_slot_q + 1'b1;
+        read_row_q  <= '0;
       end else if (ser_grant_i) begin
         read_row_q <= read_row_q + 1'b1;
       end
       filled_q <= filled_q + DERAND_CNT_W'(copy_valid_i && copy_last) - DERAND_CNT_W'(done);
+      unread_q <= unread_q + DERAND_CNT_W'(copy_valid_i && copy_last)
+          - DERAND_CNT_W'(ser_grant_i && read_slot_end);
     end
   end
 
@@ -249,16 +290,19 @@ module dbk_readout_chk
               copy_valid_i |-> copy_header_i == (copy_crossing_q == event_crossing_q), clk_i,
               rst_ni)
 
-  // Copies fill a free slot in turn, and the serializer reads only the oldest
-  // filled slot, within its window
+  // Copies fill a free slot in turn. The serializer reads the rows of each
+  // filled slot once, in order, and a slot only after the one before it.
   `DBK_ASSERT(
       derand_write_free_slot_a,
       copy_valid_i |-> (filled_q != DERAND_CNT_W'(DERAND_SLOTS)) && (copy_addr_i == fill_row) && (copy_last_i == copy_last),
       clk_i, rst_ni)
-  `DBK_ASSERT(
-      derand_read_held_slot_a,
-      ser_grant_i |-> (filled_q != '0) && (ser_addr_i == drain_row) && (read_row_q < slot_rows_q[drain_slot_q]),
-      clk_i, rst_ni)
+  `DBK_ASSERT(derand_read_held_slot_a,
+              ser_grant_i |-> (unread_q != '0) && (ser_addr_i == read_row), clk_i, rst_ni)
+
+  // An event copied a cycle before the last word of the one ahead follows
+  // it with no idle cycle
+  `DBK_ASSERT(event_back_to_back_a, done && $past(filled_q > DERAND_CNT_W'(1)) |=> ro_tvalid_i,
+              clk_i, rst_ni)
 
 endmodule
 
@@ -274,6 +318,8 @@ bind dbk_readout dbk_readout_chk #(
     .acc_event_i  (acc_event_i),
     .ro_event_i   (ro_tdata_o[dbk_readout_pkg::HDR0_EVENT_LSB+:EVENT_W]),
     .ro_lost_i    (ro_tdata_o[dbk_readout_pkg::HDR0_LOST_LSB+:LOST_W]),
+    .ro_pre_i     (ro_tdata_o[dbk_readout_pkg::HDR0_PRE_LSB+:WINDOW_W]),
+    .ro_post_i    (ro_tdata_o[dbk_readout_pkg::HDR0_POST_LSB+:WINDOW_W]),
     .ro_tvalid_i  (ro_tvalid_o),
     .ro_tlast_i   (ro_tlast_o),
     .ro_tready_i  (ro_tready_i),
