@@ -809,14 +809,16 @@ module tb_readout;
     reg_read(20'h00104, ro_lost);
   endtask
 
-  // Accepts in every crossing with the sink always ready keep the
-  // derandomizer full, so events leave back to back, at every window
+  // Accepts in every crossing keep the derandomizer full, so events leave
+  // back to back, at every window and with the sink always or half ready
   task automatic back_to_back();
     for (int pre = 0; pre <= WINDOW_SPAN; pre++) begin
       for (int post = 0; pre + post <= WINDOW_SPAN; post++) begin
         configure(100, pre, post);
-        sink_mode = SINK_ALWAYS;
         acc_mode  = ACC_EVERY;
+        sink_mode = SINK_ALWAYS;
+        run_crossings(300);
+        sink_mode = SINK_HALF;
         run_crossings(300);
         drain();
       end
@@ -1006,7 +1008,7 @@ module tb_readout;
           (ready_pairs[length] == 0) ? 0 : ready_cycles[length] / ready_pairs[length],
           EVENT_HEADER_WORDS + REC_BASE_WORDS * length + REC_TAU_WORDS, half_pairs[length],
           (half_pairs[length] == 0) ? 0 : half_cycles[length] / half_pairs[length]);
-      if (ready_pairs[length] < 20) begin
+      if (ready_pairs[length] < 20 || half_pairs[length] < 20) begin
         fail($sformatf("%0d back-to-back pairs of %0d-crossing windows", ready_pairs[length], length
              ));
       end
