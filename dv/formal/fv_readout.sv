@@ -152,6 +152,9 @@ module fv_readout
   logic [     EVENT_W-1:0] tracked_event_q;
   logic [      LOST_W-1:0] tracked_lost_q;
   logic [             4:0] idle_q;
+  logic [DERAND_CNT_W-1:0] copied_q;
+  logic [DERAND_CNT_W-1:0] copied_before_q;
+  logic                    follow_q;
 
   assign done       = ro_tvalid && ro_tready_i && ro_tlast;
   assign first_word = ro_tvalid && !in_event_q;
@@ -162,15 +165,18 @@ module fv_readout
 
   always_ff @(posedge clk_i) begin
     if (init_q) begin
-      held_slots_q <= '0;
-      waiting_q    <= '0;
-      in_event_q   <= 1'b0;
-      in_ord_q     <= '0;
-      out_ord_q    <= '0;
-      lost_q       <= '0;
-      tracked_q    <= 1'b0;
-      idle_q       <= '0;
-      acc_since_q  <= SINCE_W'(CROSSING_CYCLES);
+      held_slots_q    <= '0;
+      waiting_q       <= '0;
+      in_event_q      <= 1'b0;
+      in_ord_q        <= '0;
+      out_ord_q       <= '0;
+      lost_q          <= '0;
+      tracked_q       <= 1'b0;
+      idle_q          <= '0;
+      copied_q        <= '0;
+      copied_before_q <= '0;
+      follow_q        <= 1'b0;
+      acc_since_q     <= SINCE_W'(CROSSING_CYCLES);
     end else begin
       if (take) begin
         acc_since_q <= SINCE_W'(1);
@@ -204,7 +210,12 @@ module fv_readout
         out_ord_q <= out_ord_q + 1'b1;
       end
 
-      idle_q <= ((held_slots_q != '0) && !ro_tvalid) ? idle_q + 1'b1 : '0;
+      idle_q          <= ((held_slots_q != '0) && !ro_tvalid) ? idle_q + 1'b1 : '0;
+
+      // Events whose copy into the derandomizer is complete
+      copied_q        <= copied_q + DERAND_CNT_W'(u_dut.push) - DERAND_CNT_W'(done);
+      copied_before_q <= copied_q;
+      follow_q        <= done && (copied_before_q > DERAND_CNT_W'(1));
     end
   end
 
@@ -240,8 +251,17 @@ module fv_readout
       cover (first_word && ro_tready_i && (out_ord_q == pick_q) && tracked_q);
       cover (acc_valid && slot_free && !spaced);
 
-      // Held events keep the port busy
+      // Held events keep the port busy. Once its first word is taken, every
+      // word of an event is offered in the next cycle, and an event copied a
+      // cycle before the last word of the one ahead follows it directly.
       assert (idle_q < 5'(IDLE_LIMIT));
+      if (in_event_q) begin
+        assert (ro_tvalid);
+      end
+      if (follow_q) begin
+        assert (ro_tvalid);
+      end
+      cover (follow_q);
     end
   end
 
@@ -262,57 +282,160 @@ module fv_readout
     assign queue_entry[e] = ro_desc_t'(u_dut.u_ser.u_queue.mem_q[e]);
   end
 
-  logic [DERAND_IDX_W-1:0] tracked_slot;
+  // Events not yet started on the port wait, oldest first, as the header in
+  // the output register, the header register, the queue entries and the
+  // copy job
+  logic                    out_pending;
   logic [       ORD_W-1:0] tracked_age;
+  logic [       ORD_W-1:0] queue_age;
+  logic [DERAND_IDX_W-1:0] tracked_slot;
+  logic [   REC_IDX_W-1:0] header_pre_post;
+  logic [  REC_WORD_W-1:0] remaining;
+  logic [  REC_WORD_W-1:0] blocked;
+  logic                    pending;
+  logic [   REC_IDX_W-1:0] header_issued;
 
+  assign out_pending = u_dut.u_ser.open_q && u_dut.u_ser.header_seg_q && ro_tvalid
+      && (u_dut.u_ser.word_q == '0);
   assign tracked_age = pick_q - out_ord_q;
-  assign tracked_slot = queue_rd + DERAND_IDX_W'(tracked_age) + DERAND_IDX_W'(in_event_q);
+  assign queue_age = tracked_age - ORD_W'(out_pending) - ORD_W'(u_dut.u_ser.header_valid_q);
+  assign tracked_slot = queue_rd + DERAND_IDX_W'(queue_age);
 
   always_comb begin
     if (rst_n) begin
       assert (held_slots_q <= DERAND_CNT_W'(DERAND_SLOTS));
       assert (held_slots_q == waiting_q + DERAND_CNT_W'(in_event_q));
       assert (u_dut.free_q == DERAND_CNT_W'(DERAND_SLOTS) - held_slots_q);
-      assert (held_slots_q == queue_count + DERAND_CNT_W'(u_dut.job_active_q));
       assert (u_dut.alloc_q == queue_wr + DERAND_IDX_W'(u_dut.job_active_q));
       assert (queue_wr == queue_rd + DERAND_IDX_W'(queue_count));
       assert (u_dut.u_ser.head_slot_q == queue_rd);
       assert (u_dut.lost_q == lost_q);
       assert ((in_ord_q - out_ord_q) == ORD_W'(waiting_q));
-      assert (in_event_q == (u_dut.u_ser.active_q && !(ro_tvalid && (u_dut.u_ser.word_q == '0)
-                             && (u_dut.u_ser.word_last_q == REC_WORD_W'(EVENT_HEADER_WORDS - 1)))));
-      // Serializer sequencing
-      if (u_dut.u_ser.active_q) begin
-        assert (queue_count != '0);
+      assert (in_event_q == (u_dut.u_ser.open_q && !out_pending));
+      assert (queue_count <= DERAND_CNT_W'(DERAND_SLOTS));
+      assert (u_dut.u_ser.in_flight_q == 2'(u_dut.u_ser.open_q) + 2'(u_dut.u_ser.header_valid_q));
+      assert (held_slots_q == queue_count + DERAND_CNT_W'(u_dut.u_ser.in_flight_q)
+              + DERAND_CNT_W'(u_dut.job_active_q));
+
+      assert (waiting_q == DERAND_CNT_W'(out_pending) + DERAND_CNT_W'(u_dut.u_ser.header_valid_q)
+              + queue_count + DERAND_CNT_W'(u_dut.job_active_q));
+
+      // Output register
+      if (ro_tvalid) begin
+        assert (u_dut.u_ser.open_q);
       end
-      if (u_dut.u_ser.tvalid_q) begin
-        assert (u_dut.u_ser.active_q);
-        assert (!u_dut.u_ser.rd_wait_q);
-      end
-      if (u_dut.u_ser.rd_wait_q) begin
-        assert (u_dut.u_ser.active_q);
-      end
-      assert (u_dut.u_ser.rec_left_q <= REC_IDX_W'(MAX_WINDOW));
       assert (u_dut.u_ser.word_q <= u_dut.u_ser.word_last_q);
-      if (u_dut.u_ser.active_q) begin
-        assert ((u_dut.u_ser.word_last_q == REC_WORD_W'(EVENT_HEADER_WORDS - 1))
-                || (u_dut.u_ser.word_last_q == REC_WORD_W'(RECORD_WORDS - 1)));
-      end
-      if (u_dut.u_ser.final_q) begin
-        assert (u_dut.u_ser.rec_left_q == '0);
-        assert (u_dut.u_ser.word_last_q == REC_WORD_W'(RECORD_WORDS - 1));
+      if (u_dut.u_ser.header_seg_q) begin
+        assert (u_dut.u_ser.word_last_q == REC_WORD_W'(EVENT_HEADER_WORDS - 1));
+        assert (!u_dut.u_ser.final_q && !u_dut.u_ser.tau_sent_q);
+      end else if (u_dut.u_ser.open_q) begin
+        assert ((u_dut.u_ser.word_last_q == REC_WORD_W'(REC_BASE_WORDS - 1))
+                || (u_dut.u_ser.word_last_q == REC_WORD_W'(RECORD_WORDS - 1)
+                    && u_dut.u_ser.tau_sent_q));
       end
       if (u_dut.u_ser.tlast_q) begin
-        assert (u_dut.u_ser.tvalid_q && u_dut.u_ser.final_q);
+        assert (ro_tvalid && u_dut.u_ser.final_q);
         assert (u_dut.u_ser.word_q == u_dut.u_ser.word_last_q);
-      end else if (u_dut.u_ser.tvalid_q && u_dut.u_ser.final_q) begin
+      end else if (ro_tvalid && u_dut.u_ser.final_q) begin
         assert (u_dut.u_ser.word_q != u_dut.u_ser.word_last_q);
       end
-      if (u_dut.u_ser.active_q && !u_dut.u_ser.final_q && (u_dut.u_ser.rec_left_q == '0)) begin
-        assert (u_dut.u_ser.rd_wait_q);
+      if (u_dut.u_ser.open_q && !ro_tvalid) begin
+        assert (!u_dut.u_ser.final_q);
       end
-      if (u_dut.u_ser.active_q && !u_dut.u_ser.tvalid_q && !u_dut.u_ser.rd_wait_q) begin
-        assert (u_dut.u_ser.rec_left_q != '0);
+
+      // Loader and prefetch buffer. The buffer holds the last record of the
+      // open event while the header register waits, and otherwise records of
+      // the event that the loader reads.
+      if (u_dut.u_ser.rd_wait_q) begin
+        assert (!u_dut.u_ser.next_valid_q);
+      end
+      if (u_dut.u_ser.next_valid_q) begin
+        assert ((u_dut.u_ser.next_last_q == REC_WORD_W'(REC_BASE_WORDS - 1))
+                || (u_dut.u_ser.next_last_q == REC_WORD_W'(RECORD_WORDS - 1)));
+      end
+      if (u_dut.u_ser.load_active_q) begin
+        assert (u_dut.u_ser.load_left_q != '0);
+      end
+      assert (u_dut.u_ser.load_left_q <= REC_IDX_W'(MAX_WINDOW));
+      if (!u_dut.u_ser.header_valid_q && (!u_dut.u_ser.open_q || u_dut.u_ser.final_q)) begin
+        assert (!u_dut.u_ser.load_active_q && !u_dut.u_ser.rd_wait_q && !u_dut.u_ser.next_valid_q);
+      end
+      // Time left for a record read that waits for the derandomizer port. A
+      // copy holds the port for the rows it still has to read, and no accept
+      // is taken while it runs.
+      header_pre_post = REC_IDX_W'(u_dut.u_ser.header_q.pre)
+          + REC_IDX_W'(u_dut.u_ser.header_q.post);
+      header_issued = u_dut.u_ser.load_active_q ? u_dut.u_ser.load_index_q : header_pre_post + 1'b1;
+      remaining = u_dut.u_ser.word_last_q - u_dut.u_ser.word_q;
+      blocked = u_dut.copy_valid_q ? REC_WORD_W'(1) + REC_WORD_W'(u_dut.job_left_q) : '0;
+      pending = u_dut.u_ser.load_active_q && !u_dut.u_ser.rd_wait_q && !u_dut.u_ser.next_valid_q;
+      assert (copied_q == queue_count + DERAND_CNT_W'(u_dut.u_ser.in_flight_q));
+      if (u_dut.copy_valid_q) begin
+        assert (u_dut.job_active_q);
+      end
+      if (u_dut.u_ser.load_active_q && !u_dut.u_ser.header_valid_q) begin
+        assert (u_dut.u_ser.open_q && !u_dut.u_ser.final_q);
+      end
+      if (u_dut.u_ser.open_q && !u_dut.u_ser.final_q && !u_dut.u_ser.header_valid_q && pending)
+      begin
+        assert (!u_dut.u_ser.header_seg_q);
+        assert (remaining >= REC_WORD_W'(2) + blocked);
+      end
+      if (u_dut.u_ser.open_q && !u_dut.u_ser.final_q && u_dut.u_ser.rd_wait_q
+          && (!u_dut.u_ser.header_valid_q || header_issued == '0)) begin
+        assert (remaining >= REC_WORD_W'(1));
+      end
+      if (u_dut.u_ser.header_valid_q && (header_issued == '0) && u_dut.u_ser.open_q
+          && u_dut.u_ser.final_q && pending) begin
+        assert (remaining >= blocked);
+      end
+      if (u_dut.u_ser.header_valid_q && (header_issued == '0) && !u_dut.u_ser.open_q) begin
+        assert (!u_dut.copy_valid_q);
+      end
+      if (!u_dut.u_ser.header_valid_q && !u_dut.u_ser.load_active_q && (queue_count != '0)
+          && (!u_dut.u_ser.open_q || u_dut.u_ser.final_q)) begin
+        assert (!u_dut.job_active_q);
+      end
+
+      // Records of the waiting header's event already read, at most one
+      if (u_dut.u_ser.header_valid_q) begin
+        assert (header_issued <= REC_IDX_W'(1));
+        if (u_dut.u_ser.load_active_q) begin
+          assert (u_dut.u_ser.load_left_q + u_dut.u_ser.load_index_q == header_pre_post + 1'b1);
+          assert (u_dut.u_ser.load_pre_q == u_dut.u_ser.header_q.pre);
+        end
+        if (header_issued == REC_IDX_W'(1)) begin
+          assert (u_dut.u_ser.rd_wait_q || u_dut.u_ser.next_valid_q);
+          assert (!u_dut.u_ser.open_q || u_dut.u_ser.final_q);
+          if (u_dut.u_ser.rd_wait_q) begin
+            assert (u_dut.u_ser.rd_final_q == (header_pre_post == '0));
+            assert (u_dut.u_ser.rd_tau_q == (u_dut.u_ser.header_q.pre == '0));
+          end
+          if (u_dut.u_ser.next_valid_q) begin
+            assert (u_dut.u_ser.next_final_q == (header_pre_post == '0));
+            assert ((u_dut.u_ser.next_last_q == REC_WORD_W'(RECORD_WORDS - 1))
+                    == (u_dut.u_ser.header_q.pre == '0));
+          end
+        end else if (u_dut.u_ser.open_q && !u_dut.u_ser.final_q) begin
+          assert (u_dut.u_ser.rd_wait_q || u_dut.u_ser.next_valid_q);
+          if (u_dut.u_ser.rd_wait_q) begin
+            assert (u_dut.u_ser.rd_final_q);
+          end
+          if (u_dut.u_ser.next_valid_q) begin
+            assert (u_dut.u_ser.next_final_q);
+          end
+        end else begin
+          assert (!u_dut.u_ser.rd_wait_q && !u_dut.u_ser.next_valid_q);
+        end
+      end
+      if (!u_dut.u_ser.header_valid_q && u_dut.u_ser.open_q && !u_dut.u_ser.final_q) begin
+        assert (u_dut.u_ser.rd_wait_q || u_dut.u_ser.next_valid_q || u_dut.u_ser.load_active_q);
+        if (u_dut.u_ser.rd_wait_q) begin
+          assert (u_dut.u_ser.rd_final_q == !u_dut.u_ser.load_active_q);
+        end
+        if (u_dut.u_ser.next_valid_q) begin
+          assert (u_dut.u_ser.next_final_q == !u_dut.u_ser.load_active_q);
+        end
       end
 
       // Window spans of the registers, the copy job and every queued entry
@@ -324,17 +447,15 @@ module fv_readout
       for (int entry = 0; entry < DERAND_SLOTS; entry++) begin
         if (DERAND_IDX_W'(DERAND_IDX_W'(entry) - queue_rd) < queue_count
             || queue_count == DERAND_CNT_W'(DERAND_SLOTS)) begin
-          assert ({1'b0, queue_entry[entry].pre}
-                  + {1'b0, queue_entry[entry].post} <= 3'd2);
+          assert ({1'b0, queue_entry[entry].pre} + {1'b0, queue_entry[entry].post} <= 3'd2);
         end
       end
       if (u_dut.job_active_q) begin
         assert (u_dut.job_left_q + u_dut.job_index_q
                 == REC_IDX_W'(u_dut.job_pre_q) + REC_IDX_W'(u_dut.job_post_q) + 1'b1);
       end
-      if (u_dut.u_ser.active_q) begin
-        assert (u_dut.u_ser.rec_left_q + u_dut.u_ser.rec_index_q
-                == REC_IDX_W'(u_dut.u_ser.head.pre) + REC_IDX_W'(u_dut.u_ser.head.post) + 1'b1);
+      if (u_dut.u_ser.header_valid_q) begin
+        assert ({1'b0, u_dut.u_ser.header_q.pre} + {1'b0, u_dut.u_ser.header_q.post} <= 3'd2);
       end
 
       // Copy job
@@ -358,7 +479,13 @@ module fv_readout
       end
       if (tracked_q) begin
         assert (tracked_age < ORD_W'(waiting_q));
-        if (u_dut.job_active_q && (tracked_age == ORD_W'(waiting_q - 1'b1))) begin
+        if (out_pending && (tracked_age == '0)) begin
+          assert (ro_tdata[HDR0_EVENT_LSB+:EVENT_W] == tracked_event_q);
+          assert (ro_tdata[HDR0_LOST_LSB+:LOST_W] == tracked_lost_q);
+        end else if (u_dut.u_ser.header_valid_q && (tracked_age == ORD_W'(out_pending))) begin
+          assert (u_dut.u_ser.header_q.event_num == tracked_event_q);
+          assert (u_dut.u_ser.header_q.lost == tracked_lost_q);
+        end else if (u_dut.job_active_q && (tracked_age == ORD_W'(waiting_q - 1'b1))) begin
           assert (u_dut.job_event_q == tracked_event_q);
           assert (u_dut.job_lost_q == tracked_lost_q);
         end else begin

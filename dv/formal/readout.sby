@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 16
 cover: mode cover
-cover: depth 16
+cover: depth 40
 
 [engines]
 smtbmc --nomem yices
