@@ -72,9 +72,15 @@ sequence up to the given number of steps from reset.
                                                         when it is taken. busy_o is high exactly
                                                         when fewer than four slots are free. The
                                                         port is never idle for 12 cycles while an
-                                                        event is held.
-   readout_cov       dbk_readout     cover, 16 steps    The picked event leaves the port. An
-                                                        accept is dropped for its spacing.
+                                                        event is held. Once the first word of an
+                                                        event is taken, a word is offered in every
+                                                        cycle until its last word. An event whose
+                                                        copy finished at least a cycle before the
+                                                        last word of the event ahead follows it
+                                                        with no idle cycle.
+   readout_cov       dbk_readout     cover, 40 steps    The picked event leaves the port. An
+                                                        accept is dropped for its spacing. An
+                                                        event follows the one ahead directly.
    timing            dbk_timing      unbounded, k = 24  A crossing starts every nine cycles once
                                                         the phase is acquired. It starts off
                                                         schedule only on a strobe that had a strobe
@@ -185,7 +191,10 @@ listed below.
    ============  =====================  ==============================================================
    readout       dbk_readout_chk        event_has_accept_a, event_in_accept_order_a,
                  (bind)                 event_done_was_held_a, held_event_progress_a,
-                                        accept_taken_when_free_a, busy_below_four_free_a
+                                        accept_taken_when_free_a, busy_below_four_free_a,
+                                        event_no_gap_a, event_back_to_back_a
+                 dbk_readout_ser        event_no_gap_a, record_ready_at_end_a,
+                                        event_back_to_back_a
    timing        dbk_timing             single_strobe_holds_phase_a, bcn_only_at_start_a
                  dbk_timing_chk         xing_every_nine_a, single_marker_holds_bcn_a
    lane_slots    dbk_lane_rx_chk        deliver_held_frame_a, deliver_expected_tag_a,
@@ -230,6 +239,15 @@ specification (a slot is taken by an accept while one is free or freed in the
 same cycle, and released by the last word) and follows one solver-chosen accept
 by its ordinal among the taken accepts. The derandomizer keeps its real size of
 16 slots, because the module has no size parameter.
+
+The back-to-back property counts the events whose copy into the derandomizer
+is complete, from the descriptor write of the copy engine to the last word.
+The properties without idle cycles need helper invariants on the time left
+for a record read. While a read waits for the derandomizer port, the words
+left in the segment on the port must exceed the cycles that the running copy
+can still hold the port, which is one more than its rows still to be read.
+An event reaches the end of the port only after more than 16 steps, so the
+cover run goes to 40 steps, and the back-to-back cover is reached at step 36.
 
 3.2 Timing
 ----------
@@ -349,8 +367,8 @@ the times can vary by several seconds. Each time is the wall time of one proof.
    ================  ==========  ========
    Proof             Result      Time (s)
    ================  ==========  ========
-   readout           PASS        18
-   readout_cov       PASS        3
+   readout           PASS        13
+   readout_cov       PASS        9
    timing            PASS        13
    timing_cov        PASS        0
    lane_slots        PASS        3
@@ -365,8 +383,9 @@ the times can vary by several seconds. Each time is the wall time of one proof.
    clock_gate        PASS        1
    ================  ==========  ========
 
-The six bridge rows were measured after the fix of section 5, each proof run
-alone with ``sby`` and the task that ``run_proofs.sh`` gives it, and the other
+The six bridge rows were measured after the fix of section 5, and the two
+readout rows after the serializer gained its prefetch buffer, each proof run
+alone with ``sby`` and the task that ``run_proofs.sh`` gives it. The other
 rows come from the earlier run of ``make formal``. The ``clock_gate`` row comes
 from the run of the present proof set in the last row of the totals below, in
 which every proof of the table passed. The earlier runs are given below
@@ -482,7 +501,10 @@ The proofs leave the following unchecked.
   limits E_T to three bits. The data registers of the sorter start from
   arbitrary values, so earlier crossings are covered in part.
 * Record and header contents other than the event number and dropped count
-  are not checked by the readout proof, because the memories are free.
+  are not checked by the readout proof, because the memories are free. The
+  event length and the place of the tau words of crossing t are checked in
+  simulation only, by ``event_length_a`` and ``record_length_a`` and by the
+  unit test against its own reference.
 * The lane proof takes the keep and delivery events from the design, so a
   frame that the design never keeps is outside it. Framing and CRC are checked
   by the unit test only.

@@ -326,12 +326,31 @@ Concurrent assertions check the window of every result.
 6.1 Structure
 -------------
 
-``dbk_readout`` contains the latency buffer (512 x 1280, single port), a copy
-engine, the derandomizer (48 x 1280, single port, three rows per slot), a
-16-entry descriptor queue (``dbk_fifo``), the serializer and its register
-block. Slots are allocated and freed in accept order, so the descriptor at the
-head of the queue always belongs to the slot after the one freed last, and the
-serializer counts that slot itself.
+``dbk_readout`` contains the latency buffer, a copy engine, the derandomizer,
+a 16-entry descriptor queue (``dbk_fifo``), the serializer and its register
+block. Every row of both RAMs holds the whole 28-word record of one crossing,
+and the derandomizer has three rows per slot. Slots are allocated and freed in
+accept order, so the descriptor at the head of the queue always belongs to the
+slot after the one taken from the queue last, and the serializer counts that
+slot itself.
+
+Both RAMs are single-port ``dbk_ram_sp`` instances. With ``DBK_ASAP7_MACROS``
+the wrapper maps them onto the macros below, 21 in all.
+
+.. table:: Readout RAMs
+
+   ==============  ============  ================  ======  ======================================
+   RAM             Rows x bits   Macro             Macros  Arrangement
+   ==============  ============  ================  ======  ======================================
+   Latency buffer  512 x 1792    fakeram7_256x256  14      Two banks of 256 rows, seven columns
+   Derandomizer    48 x 1792     fakeram7_64x256   7       One bank, seven columns, rows 48 to 63
+                                                           unused
+   ==============  ============  ================  ======  ======================================
+
+A derandomizer of 20-word rows with a separate 8-word tau row per slot would
+also take seven macros (five for 48 x 1280 and two for 16 x 512), so the
+derandomizer keeps whole records and the serializer needs one read per
+crossing of a window.
 
 6.2 Accept and copy
 -------------------
@@ -341,32 +360,67 @@ freed by a last-word handshake in the same cycle, and the last accept taken
 came at least nine cycles earlier. The copy engine then reads rows
 q - L1_LATENCY - PRE to q - L1_LATENCY + POST, one per cycle from the next
 cycle. A record write takes the latency-buffer port first and delays the
-remaining reads by one cycle. Each row read is written into the derandomizer in the following
-cycle, and that write takes the derandomizer port before the serializer. Word 0
-of the record of crossing t supplies the crossing number, orbit and sequence
-number of the event header. The descriptor is queued with the last copy write,
-at most six cycles after the accept, which is before the next accept can be
-taken. Only a phase move brings two accepts closer than nine cycles. The later
-one is then dropped like one that finds no free slot, so a copy never starts
-while another runs.
+remaining reads by one cycle. Each row read is written into the derandomizer
+in the following cycle, and that write takes the derandomizer port before the
+serializer. Word 0 of the record of crossing t supplies the crossing number,
+orbit and sequence number of the event header. The descriptor is queued with
+the last copy write, at most six cycles after the accept, which is before the
+next accept can be taken. Only a phase move brings two accepts closer than
+nine cycles. The later one is then dropped like one that finds no free slot,
+so a copy never starts while another runs.
 
 6.3 Serializer
 --------------
 
-The serializer starts an event when the queue holds a descriptor. It sends the
-two header words, then reads each record of the window into a 20-word segment
-buffer and sends it from a 64-bit output register. The next record is read in
-the cycle in which the last word of the current segment is taken, so one idle
-cycle separates segments and one separates events. The sustained rate with the
-sink always ready is given below.
+The serializer has a loader and an output stage. The loader takes the
+descriptor at the head of the queue into a header register and reads the
+records of that event from the derandomizer, oldest first, into a 28-word
+prefetch buffer. The output stage holds the 64-bit output register and a
+27-word segment buffer. In the cycle in which the last word of a segment is
+taken, the next segment is loaded, from the header register at the start of
+an event and from the prefetch buffer otherwise. The header is sent as two
+words, the record of crossing t as its 28 words and every other record as
+words 0 to 19.
+
+The loader reads a record in the cycle after the prefetch buffer is emptied,
+so the read has the whole segment in progress, at least 20 words, to win the
+derandomizer port, which a copy holds for at most three cycles in a row. A
+descriptor leaves the queue as soon as the header register is free and every
+read of the event ahead is issued. The next event's header is therefore ready
+before the last word of the current event whenever its copy finished at least
+one cycle before that word, and its first record follows the header directly.
+Read data from the derandomizer is registered in the prefetch buffer, and the
+output register loads only from registers.
+
+An event keeps its slot until its last word is taken, so the slot timing of
+the Dubreka-CJT Interface, section 9.1, does not depend on the prefetch. At
+most two events are past the queue at any time, the one on the port and the
+one in the header register, and the slot count of RO_STATUS includes both.
+
+The rates below were measured by ``make unit-readout`` (seed 1). A pair of
+events counts when the second accept was taken no later than the first word
+of the first event. The test fails on any idle cycle inside such a pair while
+the sink is always ready, and the rate is the mean spacing of the last words.
 
 .. table:: Readout rate
 
-   ==================================  ==========  ===================
-   Case                                Cycles      Measured by
-   ==================================  ==========  ===================
-   62-word event, back to back         66          make unit-readout
-   ==================================  ==========  ===================
+   ===========  =====  ===============  ===============  =================
+   Window       Words  Cycles, sink     Cycles, sink     Measured by
+                       always ready     ready half the
+                                        cycles
+   ===========  =====  ===============  ===============  =================
+   1 crossing   30     30 (383 pairs)   59 (44 pairs)    make unit-readout
+   2 crossings  50     50 (130 pairs)   98 (53 pairs)    make unit-readout
+   3 crossings  70     70 (402 pairs)   140 (568 pairs)  make unit-readout
+   ===========  =====  ===============  ===============  =================
+
+With eight accepts in consecutive crossings every 128 crossings, 3-crossing
+windows and the sink ready in a random half of the cycles, the eight events
+take about 8 x 140 = 1,120 of the 1,152 cycles of 128 crossings. The
+same test measured 15 such bursts from the first word of the first event to
+the last word of the eighth, 1,136 cycles on average and 1,211 at most, with
+``busy_o`` never asserted. A burst that runs past 1,152 cycles leaves its last
+event queued when the next burst starts.
 
 7. Object Sorter
 ================
