@@ -16,7 +16,9 @@ SEQ_MOD          = 512
 ET_SAT           = 1023
 OBJ_ET_MAX       = 0xFFFF
 DERAND_SLOTS     = 16
-RECORD_WORDS     = 20
+REC_BASE_WORDS   = 20
+REC_TAU_WORDS    = 8
+RECORD_WORDS     = REC_BASE_WORDS + REC_TAU_WORDS
 LATENCY_LIMIT    = 45
 
 RUN_IDLE         = 0
@@ -73,6 +75,8 @@ SCALARS = {
     "HT_THRESHOLD":       (0x01140, 0x3FFFF, None, None, 30),
     "L1_LATENCY":         (0x01180, 0x001FF, 16, 500, 100),
     "READOUT_WINDOW":     (0x01184, 0x0000F, None, None, 0),
+    "TAU_SEED_THRESHOLD": (0x011C0, 0x007FF, None, None, 8),
+    "TAU_ISO_FRACTION":   (0x011C4, 0x000FF, None, None, 32),
 }
 SCALAR_BY_ADDR = {spec[0]: name for name, spec in SCALARS.items()}
 

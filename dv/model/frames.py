@@ -15,7 +15,11 @@ OUT_JET_SLOT       = 0
 OUT_EG_SLOT        = 16
 OUT_SUM_SLOT       = 32
 OUT_FAIL_SLOT      = 35
+OUT_TAU_SLOT       = 37
 MAX_OBJECTS        = 16
+REC_FLAG_WORD      = 19
+REC_TAU_WORD       = 20
+REC_TAU_SAT_BIT    = 6
 
 
 # ----------------------------------------------------------------------------
@@ -103,7 +107,7 @@ def sum_slots(sums):
 
 def any_saturation(result):
     flags = result.sums.et_flag | result.sums.ht_flag | result.sums.ex_flag | result.sums.ey_flag
-    for obj in result.jets + result.clusters:
+    for obj in result.jets + result.clusters + result.taus:
         flags |= obj.sat
     return flags
 
@@ -116,6 +120,7 @@ def output_frame(result, data_bcn, data_orbit, failed_mask):
     slots[OUT_SUM_SLOT:OUT_SUM_SLOT + 3] = sum_slots(result.sums)
     slots[OUT_FAIL_SLOT] = failed_mask & 0xFFFFFFFF
     slots[OUT_FAIL_SLOT + 1] = failed_mask >> 32 & 0xF
+    slots[OUT_TAU_SLOT:OUT_TAU_SLOT + MAX_OBJECTS] = object_slots(result.taus)
 
     header_flags = (1 if failed_mask else 0) << 5 | any_saturation(result) << 4
     words = []
@@ -151,14 +156,20 @@ def record_words(result, data_bcn, data_orbit, seq, failed_mask):
              failed_mask & ((1 << 36) - 1)]
     sums = result.sums
     words.append(sums.et | sums.ht << 16 | (sums.ex & 0xFFFF) << 32 | (sums.ey & 0xFFFF) << 48)
-    for objects in (result.jets, result.clusters):
-        slots = object_slots(objects)
-        words += [slots[2 * i] | slots[2 * i + 1] << 32 for i in range(8)]
     jet_sat = int(any(obj.sat for obj in result.jets))
     eg_sat = int(any(obj.sat for obj in result.clusters))
+    tau_sat = int(any(obj.sat for obj in result.taus))
+    words += object_pairs(result.jets)
+    words += object_pairs(result.clusters)
     words.append(sums.et_flag | sums.ht_flag << 1 | sums.ex_flag << 2 | sums.ey_flag << 3
-                 | jet_sat << 4 | eg_sat << 5)
+                 | jet_sat << 4 | eg_sat << 5 | tau_sat << REC_TAU_SAT_BIT)
+    words += object_pairs(result.taus)
     return words
+
+
+def object_pairs(objects):
+    slots = object_slots(objects)
+    return [slots[2 * i] | slots[2 * i + 1] << 32 for i in range(MAX_OBJECTS // 2)]
 
 
 # ----------------------------------------------------------------------------
@@ -197,6 +208,8 @@ def slot_name(slot):
         return f"jet {slot}"
     if slot < OUT_SUM_SLOT:
         return f"cluster {slot - OUT_EG_SLOT}"
+    if OUT_TAU_SLOT <= slot < OUT_TAU_SLOT + MAX_OBJECTS:
+        return f"tau {slot - OUT_TAU_SLOT}"
     return {32: "ET/HT", 33: "Ex/Ey", 34: "sum flags", 35: "failed mask 0-31",
             36: "failed mask 32-35"}.get(slot, f"slot {slot}")
 
@@ -206,6 +219,8 @@ def record_field(word):
         return ("header", "failed mask", "sums")[word]
     if word < 11:
         return f"jets {2 * (word - 3)}/{2 * (word - 3) + 1}"
-    if word < 19:
+    if word < REC_FLAG_WORD:
         return f"clusters {2 * (word - 11)}/{2 * (word - 11) + 1}"
-    return "flags"
+    if word == REC_FLAG_WORD:
+        return "flags"
+    return f"taus {2 * (word - REC_TAU_WORD)}/{2 * (word - REC_TAU_WORD) + 1}"

@@ -35,7 +35,7 @@ RULE_WRITE_NEXT = ("in flight at the copy after a physics write that met an orbi
 # Physics scalars that only change the trigger outputs, not the lane alignment or the
 # readout window, so a crossing can be computed with either outcome of a write
 OUTPUT_ONLY = {"EG_SEED_THRESHOLD", "EG_HAD_FRACTION", "EG_ISO_FRACTION", "JET_SEED_THRESHOLD",
-               "PU_THRESHOLD", "HT_THRESHOLD"}
+               "PU_THRESHOLD", "HT_THRESHOLD", "TAU_SEED_THRESHOLD", "TAU_ISO_FRACTION"}
 # Lock settings judge whole link frames (section 5.1), and the lane receivers follow
 # both values across a copy, so a copy of these alone excludes no crossing
 LOCK_ONLY = {"LOCK_GOOD", "LOCK_BAD"}

@@ -59,10 +59,13 @@ class Result:
     jet_sum: np.ndarray = None
     jet_seeds: np.ndarray = None
     eg_seeds: np.ndarray = None
+    tau_seeds: np.ndarray = None
     jet_candidates: list = field(default_factory=list)
     eg_candidates: list = field(default_factory=list)
+    tau_candidates: list = field(default_factory=list)
     jets: list = field(default_factory=list)
     clusters: list = field(default_factory=list)
+    taus: list = field(default_factory=list)
     sums: Sums = None
 
 
@@ -161,39 +164,59 @@ def core_slices(build):
     return slice(HALO, HALO + build.core_eta), slice(HALO, HALO + build.core_phi)
 
 
-def find_clusters(build, physics, em, had, total):
-    scalars = physics.scalars
-    seeds = local_maximum(em, 1)
-    seeds &= (em >= scalars["EG_SEED_THRESHOLD"]) & (em > 0)
+def largest_square(values):
+    """Largest of the four 2x2 sums that contain each position, zero outside."""
+    rows, cols = values.shape
+    padded = np.zeros((rows + 1, cols + 1), dtype=np.int64)
+    padded[1:, 1:] = values
+    square = box_sum(padded, 0, 1, 0, 1)
+    return np.maximum.reduce([square[0:rows, 0:cols], square[0:rows, 1:cols + 1],
+                              square[1:rows + 1, 0:cols], square[1:rows + 1, 1:cols + 1]])
+
+
+def core_seeds(build, values, threshold):
+    seeds = local_maximum(values, 1)
+    seeds &= (values >= threshold) & (values > 0)
     core = np.zeros_like(seeds)
     core[core_slices(build)] = True
-    seeds &= core
+    return seeds & core
 
-    # The four 2x2 squares around a tower are one 2x2 sum at four offsets
-    rows, cols = em.shape
-    padded = np.zeros((rows + 1, cols + 1), dtype=np.int64)
-    padded[1:, 1:] = em
-    square = box_sum(padded, 0, 1, 0, 1)
-    cluster = np.maximum.reduce([square[0:rows, 0:cols], square[0:rows, 1:cols + 1],
-                                 square[1:rows + 1, 0:cols], square[1:rows + 1, 1:cols + 1]])
+
+def tile_candidates(build, kept, cluster, isolated, sat_near):
+    candidates = []
+    for eta, phi in zip(*np.nonzero(kept)):
+        core_eta = int(eta) - HALO
+        core_phi = int(phi) - HALO
+        sat = int(sat_near[eta, phi])
+        candidates.append(TriggerObject(
+            et=OBJ_ET_MAX if sat else int(cluster[eta, phi]),
+            eta=core_eta, phi=core_phi, sat=sat, iso=int(isolated[eta, phi]),
+            tile=(core_eta // 2) * build.eg_tiles_per_row + core_phi // 2,
+            energy=int(cluster[eta, phi])))
+    return candidates
+
+
+def find_clusters(build, physics, em, had, total):
+    scalars = physics.scalars
+    seeds = core_seeds(build, em, scalars["EG_SEED_THRESHOLD"])
+    cluster = largest_square(em)
     had3 = box_sum(had, 1, 1, 1, 1)
     ring = box_sum(total, 2, 2, 2, 2) - box_sum(total, 1, 1, 1, 1)
     em_sat = box_sum((em == ET_SAT).astype(np.int64), 1, 1, 1, 1) > 0
 
     kept = seeds & ~(128 * had3 > scalars["EG_HAD_FRACTION"] * cluster)
     isolated = 128 * ring <= scalars["EG_ISO_FRACTION"] * cluster
+    return seeds, kept, tile_candidates(build, kept, cluster, isolated, em_sat)
 
-    candidates = []
-    for eta, phi in zip(*np.nonzero(kept)):
-        core_eta = int(eta) - HALO
-        core_phi = int(phi) - HALO
-        sat = int(em_sat[eta, phi])
-        candidates.append(TriggerObject(
-            et=OBJ_ET_MAX if sat else int(cluster[eta, phi]),
-            eta=core_eta, phi=core_phi, sat=sat, iso=int(isolated[eta, phi]),
-            tile=(core_eta // 2) * build.eg_tiles_per_row + core_phi // 2,
-            energy=int(cluster[eta, phi])))
-    return seeds, kept, candidates
+
+def find_taus(build, physics, total, tower_sat):
+    scalars = physics.scalars
+    seeds = core_seeds(build, total, scalars["TAU_SEED_THRESHOLD"])
+    cluster = largest_square(total)
+    ring = box_sum(total, 2, 2, 2, 2) - box_sum(total, 1, 1, 1, 1)
+    sat_near = box_sum(tower_sat.astype(np.int64), 1, 1, 1, 1) > 0
+    isolated = 128 * ring <= scalars["TAU_ISO_FRACTION"] * cluster
+    return seeds, tile_candidates(build, seeds, cluster, isolated, sat_near)
 
 
 def pileup_density(build, physics, total, valid):
@@ -291,10 +314,12 @@ def process_crossing(build, physics, lane_words, failed):
     result.tower_sat = tower_sat
 
     result.eg_seeds, _, result.eg_candidates = find_clusters(build, physics, em, had, total)
+    result.tau_seeds, result.tau_candidates = find_taus(build, physics, total, tower_sat)
     result.rho = pileup_density(build, physics, total, valid)
     result.seed_sum, result.jet_sum, result.jet_seeds, result.jet_candidates = find_jets(
         build, physics, total, tower_sat, result.rho)
     result.jets = leading(result.jet_candidates, build.num_objects)
     result.clusters = leading(result.eg_candidates, build.num_objects)
+    result.taus = leading(result.tau_candidates, build.num_objects)
     result.sums = energy_sums(build, physics, total, tower_sat, result.jet_candidates)
     return result
