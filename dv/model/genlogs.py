@@ -13,7 +13,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from check import Checker
-from config import DERAND_SLOTS, Build
+from config import DERAND_SLOTS, REC_BASE_WORDS, RECORD_WORDS, Build
 from frames import make_link_frame
 from logs import read_run
 from readout import BUSY_FREE_SLOTS
@@ -279,7 +279,9 @@ class Generator:
                      target.data_orbit | (target.index % 512) << 32]
             drops = 0
             for offset in range(-pre, post + 1):
-                words += checker.records.get((epoch.number, target.index + offset), [0] * 20)
+                record = checker.records.get((epoch.number, target.index + offset),
+                                             [0] * RECORD_WORDS)
+                words += record if offset == 0 else record[:REC_BASE_WORDS]
             cycle = max(cycle + 1, crossing.cycle + EVENT_DELAY, stall_until)
             for index, word in enumerate(words):
                 while rng.random() < 0.5:

@@ -2,7 +2,8 @@
 # readout.py : derandomizer and event stream comparison
 # ============================================================================
 
-from config import CROSSING_CYCLES, DERAND_SLOTS, RECORD_WORDS, SEQ_MOD, STATUS_ADDR
+from config import (CROSSING_CYCLES, DERAND_SLOTS, REC_BASE_WORDS, REC_TAU_WORDS, RECORD_WORDS,
+                    SEQ_MOD, STATUS_ADDR)
 from frames import record_field
 
 RO_STATUS_ADDR = 0x00100
@@ -18,6 +19,17 @@ FREE_LEAD = 2
 
 # RO_STATUS shows a slot taken by an accept of phase-0 cycle c from c + 3
 TAKEN_SHOWN = 3
+
+
+def event_length(pre, post):
+    """Base words of every crossing of the window and the tau words of t."""
+    return HEADER_WORDS + REC_BASE_WORDS * (pre + post + 1) + REC_TAU_WORDS
+
+
+def record_position(pre, offset):
+    """First word and word count of the record of crossing t + offset in an event."""
+    first = HEADER_WORDS + REC_BASE_WORDS * (offset + pre) + (REC_TAU_WORDS if offset > 0 else 0)
+    return first, RECORD_WORDS if offset == 0 else REC_BASE_WORDS
 
 
 def split_events(ro_words):
@@ -206,7 +218,7 @@ class ReadoutCheck:
         pre, post = physics.window()
         words = [data for _, data in event]
         self.events_compared += 1
-        length = HEADER_WORDS + RECORD_WORDS * (pre + post + 1)
+        length = event_length(pre, post)
         if len(words) != length:
             self.fail(crossing, "event length", length, len(words))
             return
@@ -236,7 +248,7 @@ class ReadoutCheck:
 
         for offset in range(-pre, post + 1):
             index = target + offset
-            base = HEADER_WORDS + RECORD_WORDS * (offset + pre)
+            base, count = record_position(pre, offset)
             if index < 0:
                 self.skip("window before the first crossing after reset")
                 continue
@@ -252,7 +264,7 @@ class ReadoutCheck:
                 self.skip(f"crossing excluded ({source.excluded})")
                 continue
             self.records_compared += 1
-            for word in range(RECORD_WORDS):
+            for word in range(count):
                 if words[base + word] != expected[word]:
                     self.fail(source, f"record of accept {crossing.event} word {word} "
                               f"({record_field(word)})", f"{expected[word]:016x}",

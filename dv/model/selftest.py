@@ -701,7 +701,8 @@ def test_close_accepts():
     def event(number, index, drops, end):
         target = crossings[index - latency]
         head = number | target.data_bcn << 32 | drops << 52
-        words = [head, target.data_orbit | target.seq << 32] + [0] * 20
+        # One crossing: 20 base words and the 8 tau words of t
+        words = [head, target.data_orbit | target.seq << 32] + [0] * 28
         return [(end + k, word) for k, word in enumerate(words)]
 
     def run(events):
