@@ -961,6 +961,9 @@ class Checker:
                       f"maxima, {independent.crossings} with output objects "
                       f"({independent.objects_checked} objects), {independent.skipped_saturated} "
                       f"skipped for saturation, {independent.failures} failures")
+                print(f"taus       {independent.tau_seed_count} seeds recomputed, "
+                      f"{independent.taus_checked} reported taus in {independent.tau_crossings} "
+                      f"frames compared with scipy")
                 if independent.worst is not None:
                     margin, name, crossing, got, want, scalar, limit = independent.worst
                     print(f"accuracy   {independent.accuracy_crossings} crossings, "

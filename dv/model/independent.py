@@ -18,6 +18,12 @@ ACCURACY_RUN_CROSSINGS = 10000
 ACCURACY_FRACTION = 0.001
 ACCURACY_LSB = 1.0
 
+# Object word fields and payload slots (Dubreka-CJT Interface, sections 6.9 and 7.1)
+OBJECT_SATURATED = 0xFFFF
+OBJECT_VALID = 1 << 27
+TAU_SLOT = 37
+TAU_SLOTS = 16
+
 
 def decode_objects(slots, count):
     objects = []
@@ -50,6 +56,9 @@ class IndependentCheck:
         self.skipped_saturated = 0
         self.window_compares = 0
         self.objects_checked = 0
+        self.tau_crossings = 0
+        self.taus_checked = 0
+        self.tau_seed_count = 0
         self.cases = []
         self.failures = 0
         self.accuracy_crossings = 0
@@ -64,6 +73,7 @@ class IndependentCheck:
         self.core = np.zeros((build.eta, build.phi), dtype=bool)
         self.core[HALO:HALO + build.core_eta, HALO:HALO + build.core_phi] = True
         self.box3 = np.ones((3, 3), dtype=np.int64)
+        self.box5 = np.ones((5, 5), dtype=np.int64)
         self.box_window = np.ones((build.window, build.window), dtype=np.int64)
 
     def fail(self, crossing, field, expected, seen):
@@ -108,6 +118,8 @@ class IndependentCheck:
         if not np.array_equal(eg_seeds, result.eg_seeds):
             self.fail(crossing, "e/gamma seeds (scipy vs model)", int(eg_seeds.sum()),
                       int(result.eg_seeds.sum()))
+
+        self.taus(crossing, result, frame, total, sum3)
 
         # Tile invariants of the model candidates
         for objects, size, name in ((result.jet_candidates, 4, "jet"),
@@ -171,6 +183,72 @@ class IndependentCheck:
             best = max(int(quads[row - a, col - b]) for a in (0, 1) for b in (0, 1))
             if not obj["sat"] and obj["et"] != best:
                 self.fail(crossing, f"cluster E_T at ({obj['eta']},{obj['phi']})", best, obj["et"])
+
+    # ------------------------------------------------------------------------
+    # Tau finder
+    # ------------------------------------------------------------------------
+    def taus(self, crossing, result, frame, total, sum3):
+        build = self.build
+        scalars = crossing.physics.scalars
+        floor = np.iinfo(np.int64).min
+
+        # Seeds: 3x3 maxima of {total, inverted raster index}
+        key = total * KEY_SCALE - self.raster
+        window_max = ndimage.maximum_filter(key, size=3, mode="constant", cval=floor)
+        seeds = (self.core & (key == window_max) & (total >= scalars["TAU_SEED_THRESHOLD"])
+                 & (total > 0))
+        self.tau_seed_count += int(seeds.sum())
+        if not np.array_equal(seeds, result.tau_seeds):
+            self.fail(crossing, "tau seeds (scipy vs model)", int(seeds.sum()),
+                      int(result.tau_seeds.sum()))
+
+        # Cluster, ring, isolation and saturation of every seed
+        quads = ndimage.correlate(total, np.ones((2, 2), dtype=np.int64), mode="constant", cval=0,
+                                  origin=(-1, -1))
+        sum5 = ndimage.correlate(total, self.box5, mode="constant", cval=0)
+        saturated = (result.em == 1023) | (result.had == 1023)
+        sat3 = ndimage.maximum_filter(saturated.astype(np.int64), size=3, mode="constant", cval=0)
+        rows, cols = np.nonzero(seeds)
+        energy = []
+        words = []
+        tiles = []
+        for row, col in zip(rows.tolist(), cols.tolist()):
+            cluster = max(int(quads[row - a, col - b]) for a in (0, 1) for b in (0, 1))
+            ring = int(sum5[row, col]) - int(sum3[row, col])
+            iso = int(128 * ring <= scalars["TAU_ISO_FRACTION"] * cluster)
+            sat = int(sat3[row, col])
+            eta = row - HALO
+            phi = col - HALO
+            et = OBJECT_SATURATED if sat else cluster
+            energy.append(et)
+            tiles.append((eta // 2) * (build.core_phi // 2) + phi // 2)
+            words.append(et | phi << 16 | eta << 21 | sat << 25 | iso << 26 | OBJECT_VALID)
+        if len(set(tiles)) != len(tiles):
+            self.fail(crossing, "tau seeds per 2x2 tile (scipy)", "at most 1", "2 or more")
+
+        # The N leading taus, E_T descending, then the smaller tile index
+        order = np.lexsort((np.array(tiles, dtype=np.int64), -np.array(energy, dtype=np.int64)))
+        expected = [words[i] for i in order[:build.num_objects]]
+        expected += [0] * (TAU_SLOTS - len(expected))
+        model = [tau.et | tau.phi << 16 | tau.eta << 21 | tau.sat << 25 | tau.iso << 26
+                 | OBJECT_VALID for tau in result.taus]
+        model += [0] * (TAU_SLOTS - len(model))
+        if model != expected:
+            index = next(i for i in range(TAU_SLOTS) if model[i] != expected[i])
+            self.fail(crossing, f"tau {index} (scipy vs model)", f"{expected[index]:08x}",
+                      f"{model[index]:08x}")
+        if frame is None:
+            return
+        self.tau_crossings += 1
+        self.taus_checked += sum(1 for word in expected if word)
+        slots = frame_slots(frame)
+        seen = slots[TAU_SLOT:TAU_SLOT + TAU_SLOTS]
+        if seen != expected:
+            index = next(i for i in range(TAU_SLOTS) if seen[i] != expected[i])
+            self.fail(crossing, f"output tau {index} (scipy)", f"{expected[index]:08x}",
+                      f"{seen[index]:08x}")
+        if any(slots[TAU_SLOT + TAU_SLOTS:]):
+            self.fail(crossing, "output slots 53 to 55 (scipy)", 0, "set")
 
     # ------------------------------------------------------------------------
     # Ex and Ey against float64
