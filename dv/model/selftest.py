@@ -16,7 +16,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
 from cases import CaseCheck, DirectedCase, read_cases
-from config import ET_SAT, HALO, TOWERS_PER_LANE, Build, PhysicsSet
+from config import ET_SAT, HALO, RUN_IDLE, RUN_RUNNING, TOWERS_PER_LANE, Build, PhysicsSet, \
+    RegisterFile
 from counters import CounterCheck
 from independent import IndependentCheck
 from frames import (crc16_bits, frame_crc_field, link_crc, link_crc_payload,
@@ -27,8 +28,8 @@ from readout import ReadoutCheck
 from spy import SKIP_RESET, Arming, Session, SpyCheck, SpyTracker, played_words
 from timing import Epoch, Timeline
 from trigger import (Result, Sums, TriggerObject, box_sum, calibrate_layer, energy_sums,
-                     find_clusters, find_jets, leading, local_maximum, pileup_density,
-                     process_crossing, recip)
+                     find_clusters, find_jets, find_taus, leading, local_maximum,
+                     pileup_density, process_crossing, recip)
 
 failures = []
 
@@ -229,6 +230,248 @@ def test_ex_ey_clamp():
 
 
 # ----------------------------------------------------------------------------
+# Tau finder
+# ----------------------------------------------------------------------------
+def tau_words(build, physics, total, tower_sat=None):
+    """Words of the sorted taus of one array of totals."""
+    if tower_sat is None:
+        tower_sat = np.zeros_like(total, dtype=bool)
+    _, candidates = find_taus(build, physics, total, tower_sat)
+    return [object_word(tau) for tau in leading(candidates, build.num_objects)]
+
+
+def tau(et, eta, phi, sat=0, iso=0):
+    return et | phi << 16 | eta << 21 | sat << 25 | iso << 26 | 1 << 27
+
+
+def test_tau_finder():
+    build = small_build()
+    physics = PhysicsSet(build)
+
+    # 2x2 plateau of 30: the seed is the smallest raster index, ring 0
+    total = empty(build)
+    total[5:7, 5:7] = 30
+    expect("tau plateau gives one tau at the smallest raster index, cluster 120, isolated",
+           tau_words(build, physics, total), [tau(120, 1, 1, iso=1)])
+
+    # A larger tower in the halo beats the core tower next to it
+    total = empty(build)
+    total[HALO - 1, 8] = 200
+    total[HALO, 8] = 100
+    expect("tau maximum in the halo row yields no tau", tau_words(build, physics, total), [])
+    total = empty(build)
+    total[6, HALO - 1] = 200
+    total[6, HALO] = 100
+    expect("tau maximum in the halo column yields no tau", tau_words(build, physics, total), [])
+
+    # Two rows away the halo tower is outside the 3x3 but inside the ring:
+    # ring 200, 128 * 200 > 32 * 100
+    total = empty(build)
+    total[HALO - 2, 8] = 200
+    total[HALO, 8] = 100
+    expect("halo tower two rows out: core tau kept, ring 200, not isolated",
+           tau_words(build, physics, total), [tau(100, 0, 4)])
+
+    # Saturated hadronic layer next to the seed: E_T 0xFFFF, sat
+    total = empty(build)
+    tower_sat = np.zeros_like(total, dtype=bool)
+    total[5, 9] = 500 + 600
+    total[5, 10] = 0 + ET_SAT
+    tower_sat[5, 10] = True
+    expect("saturated tower in the 3x3 of a tau seed gives E_T 0xFFFF and sat",
+           tau_words(build, physics, total, tower_sat), [tau(0xFFFF, 1, 5, sat=1, iso=1)])
+
+    # A saturated seed two columns away: it sorts first, and its neighbour's 3x3 is clear
+    total = empty(build)
+    tower_sat = np.zeros_like(total, dtype=bool)
+    total[6, 5] = 300
+    total[6, 7] = ET_SAT
+    tower_sat[6, 7] = True
+    expect("saturated tower outside the 3x3: own tau saturated, other tau not, rings 1023 "
+           "and 300", tau_words(build, physics, total, tower_sat),
+           [tau(0xFFFF, 2, 3, sat=1), tau(300, 2, 1)])
+
+    # Isolation boundary: cluster 100 + 28 = 128, ring tower in the halo two rows out
+    def iso_case(ring, fraction):
+        physics.scalars["TAU_ISO_FRACTION"] = fraction
+        total = empty(build)
+        total[HALO, 6] = 100
+        total[HALO, 7] = 28
+        total[HALO - 2, 6] = ring
+        return tau_words(build, physics, total)
+
+    physics.scalars["EG_ISO_FRACTION"] = 0
+    expect("tau iso: 128 * 32 = 32 * 128 is isolated", iso_case(32, 32), [tau(128, 0, 2, iso=1)])
+    expect("tau iso: 128 * 33 > 32 * 128 is not isolated", iso_case(33, 32), [tau(128, 0, 2)])
+    expect("tau iso: 128 * 33 = 33 * 128 is isolated", iso_case(33, 33), [tau(128, 0, 2, iso=1)])
+    expect("tau iso: fraction 0 and ring 0 is isolated", iso_case(0, 0), [tau(128, 0, 2, iso=1)])
+    physics = PhysicsSet(build)
+
+    # Seed threshold: T >= TAU_SEED_THRESHOLD and T > 0
+    def one_tower(value, threshold):
+        physics.scalars["TAU_SEED_THRESHOLD"] = threshold
+        total = empty(build)
+        total[6, 9] = value
+        return tau_words(build, physics, total)
+
+    expect("tau threshold 50: total 50 seeds", one_tower(50, 50), [tau(50, 2, 5, iso=1)])
+    expect("tau threshold 50: total 49 does not", one_tower(49, 50), [])
+    expect("tau threshold 0: total 1 seeds", one_tower(1, 0), [tau(1, 2, 5, iso=1)])
+    expect("tau threshold 0: an empty array gives no tau", one_tower(0, 0), [])
+    expect("tau threshold 2047: total 2046 does not seed", one_tower(2046, 2047), [])
+    physics.scalars["TAU_SEED_THRESHOLD"] = 8
+
+    # One tile holds an e/gamma seed at (4, 4) and a tau seed at (5, 5)
+    physics.scalars["EG_HAD_FRACTION"] = 255
+    em = empty(build)
+    had = empty(build)
+    em[4, 4] = 50
+    had[5, 5] = 60
+    _, _, clusters = find_clusters(build, physics, em, had, em + had)
+    expect("e/gamma seed of a tile that also holds a tau",
+           [object_word(c) for c in clusters], [tau(50, 0, 0, iso=1)])
+    expect("tau seed of the same tile, cluster 50 + 60",
+           tau_words(build, physics, em + had), [tau(110, 1, 1, iso=1)])
+
+    # Sorting at CORE_ETA 8, CORE_PHI 16, N = 12: fourteen seeds two apart, each in the
+    # ring of its neighbours (ring 40 or more, so none isolated)
+    build = Build(8, 16, 9, 12)
+    physics = PhysicsSet(build)
+    total = empty(build)
+    for row in (4, 6):
+        for column in range(4, 18, 2):
+            total[row, column] = 20
+    total[6, 16] = 21
+    expect("taus sorted by E_T, then tile, fourteen seeds of which twelve are reported",
+           tau_words(build, physics, total),
+           [tau(21, 2, 12)] + [tau(20, 0, p) for p in range(0, 14, 2)]
+           + [tau(20, 2, p) for p in (0, 2, 4, 6)])
+
+
+def test_tau_layout():
+    build = small_build()
+    physics = PhysicsSet(build)
+    sat_tau = TriggerObject(et=0xFFFF, eta=2, phi=3, sat=1, iso=0, tile=5)
+    taus = [sat_tau] + [TriggerObject(et=100 - k, eta=0, phi=k, sat=0, iso=1, tile=k // 2)
+                        for k in range(15)]
+    result = Result(jets=[], clusters=[], taus=taus, sums=Sums())
+    words = output_frame(result, 0, 0, 0)
+
+    # Slot p = 14k + 2(w - 1) + h: slot 37 is lane 2 word 5 high, slot 52 lane 3 word 6 low
+    expect("tau 0 in slot 37, lane 2 word 5 high half", words[9 * 2 + 5] >> 32, tau(0xFFFF, 2, 3, 1))
+    expect("tau 15 in slot 52, lane 3 word 6 low half", words[9 * 3 + 6] & 0xFFFFFFFF,
+           tau(100 - 14, 0, 14, iso=1))
+    expect("slots 53 to 55 zero", (words[9 * 3 + 6] >> 32, words[9 * 3 + 7]), (0, 0))
+    expect("tau sat alone sets bit 4 of word 0 on every lane",
+           [words[9 * lane] >> 4 & 1 for lane in range(4)], [1, 1, 1, 1])
+    record = record_words(result, 0, 0, 0, 0)
+    expect("record has 28 words", len(record), 28)
+    expect("record word 19 bit 6 is the tau sat, nothing else", record[19], 1 << 6)
+    expect("record word 20 holds taus 0 and 1", record[20],
+           tau(0xFFFF, 2, 3, 1) | tau(100, 0, 0, iso=1) << 32)
+    expect("record word 27 high half holds tau 15", record[27] >> 32, tau(86, 0, 14, iso=1))
+
+    # Eight taus at the small build leave slots 45 to 52 and words 24 to 27 zero
+    total = empty(build)
+    for row in (4, 6):
+        for column in (4, 6, 8, 10):
+            total[row, column] = 20
+    total[6, 10] = 21
+    result = Result(jets=[], clusters=[], sums=Sums())
+    _, candidates = find_taus(build, physics, total, np.zeros_like(total, dtype=bool))
+    result.taus = leading(candidates, build.num_objects)
+    words = output_frame(result, 0, 0, 0)
+    record = record_words(result, 0, 0, 0, 0)
+    expect("eight taus of the small build: tau 7 in slot 44, lane 3 word 2 low half",
+           words[9 * 3 + 2] & 0xFFFFFFFF, tau(20, 2, 4))
+    expect("eight taus: slots 45 to 52 zero", (words[9 * 3 + 2] >> 32, words[9 * 3 + 3:9 * 3 + 7]),
+           (0, [0] * 4))
+    expect("eight taus: record words 24 to 27 zero, word 19 clear",
+           (record[24:], record[19]), ([0] * 4, 0))
+
+
+def test_tau_events():
+    build = small_build()
+    physics = PhysicsSet(build)
+    physics.scalars["READOUT_WINDOW"] = 1 | 1 << 2
+    latency = physics.scalars["L1_LATENCY"]
+
+    crossings = []
+    for index in range(200):
+        crossing = SimpleNamespace(index=index, cycle=1000 + 9 * index, seq=index % 512,
+                                   data_bcn=index % 64, data_orbit=0, physics=physics,
+                                   cut=False, unread=False, excluded=None, ecr=0,
+                                   l1a=index == 150, accept=index == 150, optional=False,
+                                   event=-1)
+        crossings.append(crossing)
+    target = 150 - latency
+
+    # Record words carry the crossing index in every word, the tau words a mark of their own
+    records = {}
+    for index in range(200):
+        records[(0, index)] = [index << 8 | word for word in range(20)] + \
+            [1 << 40 | index << 8 | word for word in range(20, 28)]
+
+    def event(body):
+        head = [0 | crossings[target].data_bcn << 32 | 1 << 48 | 1 << 50,
+                crossings[target].data_orbit | target << 32]
+        return [(1500 + k, word) for k, word in enumerate(head + body)]
+
+    def run(body):
+        epoch = Epoch(0, 0, 10 ** 6, False)
+        epoch.crossings = crossings
+        check = ReadoutCheck(records)
+        check.run_epoch(epoch, [event(body)])
+        return check
+
+    # PRE = POST = 1: 2 + 20 * 3 + 8 = 70 words, t - 1 base, t whole, t + 1 base
+    good = records[(0, target - 1)][:20] + records[(0, target)] + records[(0, target + 1)][:20]
+    check = run(good)
+    expect("event of three crossings has 70 words and passes",
+           (len(good) + 2, check.failures, check.records_compared), (70, 0, 3))
+    bad = list(good)
+    bad[20 + 20 + 7] ^= 1
+    expect("flipped bit in tau word 27 of t is caught", run(bad).failures, 1)
+    bad = records[(0, target - 1)] + records[(0, target)] + records[(0, target + 1)][:20]
+    expect("tau words sent for t - 1 too (78 words) are caught", run(bad).failures, 1)
+    bad = records[(0, target - 1)][:20] + records[(0, target)][:20] + \
+        records[(0, target + 1)][:20] + records[(0, target)][20:]
+    expect("tau words of t after the last record are caught", run(bad).failures > 0, True)
+
+
+def test_tau_registers():
+    build = small_build()
+    regs = RegisterFile(build)
+    expect("TAU_SEED_THRESHOLD and TAU_ISO_FRACTION reset to 8 and 32",
+           (regs.read_value(0x011C0), regs.read_value(0x011C4)), (8, 32))
+
+    def write(addr, data, state=RUN_IDLE, strb=0xF):
+        transfer = SimpleNamespace(addr=addr, data=data, strb=strb)
+        error, apply = regs.write_outcome(transfer, state)
+        if apply is not None and not error:
+            apply()
+        return error
+
+    expect("TAU_SEED_THRESHOLD write in IDLE keeps [10:0]",
+           (write(0x011C0, 0xFFFFFFFF), regs.read_value(0x011C0)), (False, 0x7FF))
+    expect("TAU_ISO_FRACTION write in IDLE keeps [7:0]",
+           (write(0x011C4, 0x1FF), regs.read_value(0x011C4)), (False, 0xFF))
+    expect("TAU_ISO_FRACTION write of byte 1 alone changes nothing",
+           (write(0x011C4, 0x00, strb=0x2), regs.read_value(0x011C4)), (False, 0xFF))
+    expect("physics read-back is the shadow, the active set keeps the reset value",
+           regs.active.scalars["TAU_SEED_THRESHOLD"], 8)
+    regs.commit()
+    expect("a copy moves both tau registers to the active set",
+           (regs.active.scalars["TAU_SEED_THRESHOLD"], regs.active.scalars["TAU_ISO_FRACTION"]),
+           (0x7FF, 0xFF))
+    expect("TAU_SEED_THRESHOLD write in RUNNING returns PSLVERR and changes nothing",
+           (write(0x011C0, 5, RUN_RUNNING), regs.read_value(0x011C0)), (True, 0x7FF))
+    expect("unlisted address 0x011C8 of the tau range returns PSLVERR", write(0x011C8, 1), True)
+    expect("unlisted address 0x011FC of the tau range reads nothing",
+           regs.read_value(0x011FC), None)
+
+
+# ----------------------------------------------------------------------------
 # Frame and record layout
 # ----------------------------------------------------------------------------
 def test_layout():
@@ -352,6 +595,25 @@ def test_independent():
     words[21] = (words[21] & 0xFFFF0000FFFFFFFF) | (((ex + offset) & 0xFFFF) << 32)
     check.accuracy(Crossing, result, words)
     expect("Ex just outside the allowance is caught", check.failures, 2)
+
+    # Tau list of the model and tau slots of the frame against the scipy recomputation
+    result = process_crossing(build, physics, lanes, 0)
+    words = output_frame(result, 0, 0, 0)
+    check = IndependentCheck(build)
+    check.windows(Crossing, result, words)
+    expect("crossing with taus passes the scipy tau check",
+           (check.failures, check.taus_checked > 0), (0, True))
+    result.taus[-1].iso ^= 1
+    check.windows(Crossing, result, words)
+    expect("a wrong tau iso bit of the model is caught", check.failures, 1)
+    result.taus[-1].iso ^= 1
+    result.tau_seeds[HALO, HALO] ^= True
+    check.windows(Crossing, result, words)
+    expect("a wrong tau seed of the model is caught", check.failures, 2)
+    result.tau_seeds[HALO, HALO] ^= True
+    words[9 * 3 + 1] ^= 1
+    check.windows(Crossing, result, words)
+    expect("a wrong tau E_T in slot 42 of the frame is caught", check.failures, 3)
 
 
 # ----------------------------------------------------------------------------
@@ -772,6 +1034,31 @@ def flip_record(lines):
     return lines
 
 
+# Word 42 of the first event is the first tau word of t at PRE = POST = 1
+FIRST_TAU_LINE = 2 + 20 + 20
+
+
+def flip_tau_record(lines):
+    index = FIRST_TAU_LINE
+    tokens = lines[index].split()
+    tokens[1] = f"{int(tokens[1], 16) ^ 1 << 33:016x}"
+    lines[index] = " ".join(tokens)
+    return lines
+
+
+def drop_tau_words(lines):
+    return lines[:FIRST_TAU_LINE] + lines[FIRST_TAU_LINE + 8:]
+
+
+def flip_tau_slot(lines):
+    # Token 1 + 9 * 2 + 5 is lane 2 word 5, whose high half is tau 0
+    index = len(lines) // 3
+    tokens = lines[index].split()
+    tokens[24] = f"{int(tokens[24], 16) ^ 1 << 58:016x}"
+    lines[index] = " ".join(tokens)
+    return lines
+
+
 def drop_event(lines):
     ends = [i for i, line in enumerate(lines) if line.endswith(" 1")]
     return lines[:ends[0] + 1] + lines[ends[1] + 1:]
@@ -904,7 +1191,10 @@ def test_checker():
                   ("out.log", drop_out_frame, "missing output frame"),
                   ("out.log", shift_out_frame, "output frame one cycle late"),
                   ("out.log", garble, "unparsed out.log line"),
+                  ("out.log", flip_tau_slot, "flipped tau 0 iso bit"),
                   ("ro.log", flip_record, "flipped record bit"),
+                  ("ro.log", flip_tau_record, "flipped tau word of the triggered crossing"),
+                  ("ro.log", drop_tau_words, "event without the tau words"),
                   ("ro.log", drop_event, "lost event"),
                   ("ro.log", swap_events, "two events swapped"),
                   ("ro.log", bump_drop_count, "wrong dropped count"),
@@ -940,6 +1230,10 @@ def main():
     test_calibration()
     test_plateau()
     test_halo_maximum()
+    test_tau_finder()
+    test_tau_layout()
+    test_tau_events()
+    test_tau_registers()
     test_windows()
     test_pileup()
     test_sorting_and_sums()
