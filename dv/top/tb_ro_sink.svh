@@ -30,6 +30,12 @@ class tb_ro_sink;
     timing = source;
   endfunction
 
+  // Only the record of t (r = PRE) carries the tau words, so the records
+  // after it start REC_TAU_WORDS later
+  function int record_first(int record, int pre);
+    return EVENT_HEADER_WORDS + REC_BASE_WORDS * record + (record > pre ? REC_TAU_WORDS : 0);
+  endfunction
+
   function bit next_ready();
     tready = !stall && ($urandom_range(99, 0) < ready_percent);
     return tready;
@@ -87,7 +93,7 @@ class tb_ro_sink;
     pre     = int'(head0[49:48]);
     post    = int'(head0[51:50]);
     dropped = int'(head0[63:52]);
-    length  = EVENT_HEADER_WORDS + RECORD_WORDS * (pre + post + 1);
+    length  = EVENT_HEADER_WORDS + REC_BASE_WORDS * (pre + post + 1) + REC_TAU_WORDS;
     dropped_reported += dropped;
 
     if (words.size() != length)
@@ -142,9 +148,11 @@ class tb_ro_sink;
       logic [63:0] label;
       logic [63:0] mask_word;
       logic [63:0] flag_word;
-      label     = words[EVENT_HEADER_WORDS+RECORD_WORDS*record];
-      mask_word = words[EVENT_HEADER_WORDS+RECORD_WORDS*record+1];
-      flag_word = words[EVENT_HEADER_WORDS+RECORD_WORDS*record+RECORD_WORDS-1];
+      int          first;
+      first     = record_first(record, pre);
+      label     = words[first];
+      mask_word = words[first+REC_FAIL_WORD];
+      flag_word = words[first+REC_FLAG_WORD];
       seq       = (accept.seq_t - accept.pre + record + SEQ_COUNT) % SEQ_COUNT;
 
       // Row of a crossing cut short by a phase move, never written
@@ -172,8 +180,21 @@ class tb_ro_sink;
              accept.window_orbit[record]
              ));
       end
-      if (label[63:53] !== '0 || mask_word[63:36] !== '0 || flag_word[63:6] !== '0) begin
+      if (label[63:53] !== '0 || mask_word[63:36] !== '0 ||
+          flag_word[63:REC_FLAG_TAU_SAT_BIT+1] !== '0) begin
         fail($sformatf("event %0d record %0d: reserved bits set", number, record));
+      end
+
+      // Tau words of t
+      if (record == pre) begin
+        for (int word = REC_TAU_WORD; word < RECORD_WORDS; word++) begin
+          for (int half = 0; half < 2; half++) begin
+            obj_t object;
+            object = obj_t'(words[first+word][32*half+:32]);
+            if (object.reserved !== '0 || (object != '0 && object.valid !== 1'b1))
+              fail($sformatf("event %0d tau word %0d: reserved or valid bit", number, word));
+          end
+        end
       end
     end
   endfunction

@@ -38,7 +38,8 @@ localparam int SPEC_BUSY_FREE = 4;
 localparam int SPEC_FREE_LEAD = 2;
 localparam int SPEC_TAKEN_SHOWN = 3;
 localparam int SPEC_HEADER_WORDS = 2;
-localparam int SPEC_RECORD_WORDS = 20;
+localparam int SPEC_BASE_WORDS = 20;
+localparam int SPEC_TAU_WORDS = 8;
 localparam int SPEC_DROPPED_MAX = 4095;
 localparam int SPEC_STATUS_BUSY_BIT = 4;
 localparam int SPEC_RO_BUSY_BIT = 5;
@@ -174,7 +175,7 @@ task automatic spec_pass_word_at(longint word_cycle);
 endtask
 
 function automatic int spec_event_words(int pre, int post);
-  return SPEC_HEADER_WORDS + SPEC_RECORD_WORDS * (pre + post + 1);
+  return SPEC_HEADER_WORDS + SPEC_BASE_WORDS * (pre + post + 1) + SPEC_TAU_WORDS;
 endfunction
 
 // Takes words of the oldest event until only its last word is left
