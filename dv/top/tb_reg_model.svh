@@ -100,6 +100,8 @@ class tb_reg_model;
       L1_LATENCY_ADDR:
       result = make(REG_RW, 1, 32'h1FF, L1_LATENCY_MIN, L1_LATENCY_MAX, L1_LATENCY_RESET);
       READOUT_WINDOW_ADDR: result = make(REG_RW, 1, 32'hF, 0, -1, '0);
+      TAU_SEED_THRESHOLD_ADDR: result = make(REG_RW, 1, 32'h7FF, 0, -1, TAU_SEED_THRESHOLD_RESET);
+      TAU_ISO_FRACTION_ADDR: result = make(REG_RW, 1, 32'hFF, 0, -1, TAU_ISO_FRACTION_RESET);
       default: ;
     endcase
 
