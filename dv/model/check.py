@@ -61,9 +61,10 @@ def describe(crossing):
 
 class Checker:
 
-    def __init__(self, rundir, latency_hint=None):
+    def __init__(self, rundir, latency_hint=None, taus_min=0):
         self.rundir = rundir
         self.latency_hint = latency_hint
+        self.taus_min = taus_min
         self.playback_notes = []
         self.met_notes = []
         self.copy_notes = []
@@ -964,6 +965,9 @@ class Checker:
                 print(f"taus       {independent.tau_seed_count} seeds recomputed, "
                       f"{independent.taus_checked} reported taus in {independent.tau_crossings} "
                       f"frames compared with scipy")
+                if independent.taus_checked < self.taus_min:
+                    self.failures.append(f"{independent.taus_checked} reported taus compared, "
+                                         f"at least {self.taus_min} needed")
                 if independent.worst is not None:
                     margin, name, crossing, got, want, scalar, limit = independent.worst
                     print(f"accuracy   {independent.accuracy_crossings} crossings, "
@@ -1023,12 +1027,15 @@ class Checker:
 
 
 def main(argv):
-    if len(argv) != 2:
-        print("usage: check.py <rundir>")
+    taus_min = 0
+    if len(argv) == 4 and argv[2] == "--taus-min" and argv[3].isdigit():
+        taus_min = int(argv[3])
+    elif len(argv) != 2:
+        print("usage: check.py <rundir> [--taus-min N]")
         print("CHECK FAILED")
         return 1
     try:
-        return Checker(argv[1]).run()
+        return Checker(argv[1], taus_min=taus_min).run()
     except Exception as error:
         print(f"FAILURE    checker stopped: {type(error).__name__}: {error}")
         print("CHECK FAILED")

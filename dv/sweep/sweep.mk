@@ -65,7 +65,11 @@ $(SWEEP_DIR)/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 # A test takes the run arguments that top.mk gives it
 sweep_args = $(TOP_ARGS_$(1))
 
-# Arguments: build, test, run folder
+# The random test of every build must report taus, so the tau finder of each
+# swept size is compared with the model on real objects
+SWEEP_CHECK_ARGS := --taus-min 1
+
+# Arguments: build, test, run folder, checker options
 define SWEEP_RUN
 	@test -x $(SWEEP_DIR)/$(1)/Vtb_top || { echo "model $(SWEEP_DIR)/$(1)/Vtb_top missing"; exit 1; }
 	@mkdir -p $(3)
@@ -77,11 +81,11 @@ define SWEEP_RUN
 	tail -5 $(3)/sim.log; \
 	grep -q "^TEST PASSED" $(3)/sim.log && [ $$rc -eq 0 ]
 	@test -f $(TOP_CHECKER) || { echo "$(TOP_CHECKER) missing, model check cannot run"; exit 1; }
-	$(PYTHON) $(TOP_CHECKER) $(3)
+	$(PYTHON) $(TOP_CHECKER) $(3) $(4)
 endef
 
 $(addprefix sweep-top-,$(SWEEP_BUILDS)): sweep-top-%: $(if $(RUN_ONLY),,$(SWEEP_DIR)/%/Vtb_top)
-	$(call SWEEP_RUN,$*,$(SWEEP_TEST),$(SWEEP_DIR)/$*/run)
+	$(call SWEEP_RUN,$*,$(SWEEP_TEST),$(SWEEP_DIR)/$*/run,$(SWEEP_CHECK_ARGS))
 
 # A further test runs in a folder of its own, so make test can run it beside small
 define SWEEP_EXTRA_RULE
