@@ -16,6 +16,15 @@ crossing by crossing against the transaction-level reference model in
 ``dv/model``, which is written from the specification. Expected values never
 come from the design.
 
+The model computes the jets, clusters and taus of every crossing from the
+calibrated towers, and so every top-level test compares the tau slots of each
+frame and the tau words of each event like the other fields. A SciPy
+recomputation of the window sums, seeds and the whole tau list from the same
+tower arrays checks the model and the frames. The random test of every swept
+build must compare at least one tau. The hand-worked tau cases of
+``make model-selftest`` are listed in the reference model notes
+(Dubreka-CJT Reference Model, section 6).
+
 The unit and top-level models are built once, with Verilator line, branch and
 user coverage, and ``make test`` and ``make coverage`` share these models. The
 build makes one model per unit test and two top-level models, the default
