@@ -4,6 +4,10 @@
 
 class tb_gt_sink;
 
+  // Payload slots of the taus, the last three slots unused
+  localparam int TAU_SLOT = 37;
+  localparam int NUM_SLOTS = NUM_OUT_LANES * OUT_SLOTS_PER_LANE;
+
   tb_timing   timing;
 
   // Frame being received
@@ -75,6 +79,17 @@ class tb_gt_sink;
     end
   endfunction
 
+  // Slot p = 14k + 2(w - 1) + h sits in word w of lane k, half h
+  function logic [31:0] slot_word(int slot);
+    int lane;
+    int half;
+    int word;
+    lane = slot / OUT_SLOTS_PER_LANE;
+    half = slot % 2;
+    word = (slot % OUT_SLOTS_PER_LANE) / 2 + 1;
+    return words[lane][word][32*half+:32];
+  endfunction
+
   function void finish_frame();
     string             line;
     logic       [63:0] head;
@@ -120,12 +135,15 @@ class tb_gt_sink;
       end
     end
 
-    // Unused payload slots 37 to 55
-    if (words[2][5][63:32] !== '0 || words[2][6] !== '0 || words[2][7] !== '0) begin
-      fail("output slots 37 to 41 not zero");
+    // Tau slots, then zero slots from TAU_SLOT + NUM_OBJECTS to 55
+    for (int slot = TAU_SLOT; slot < TAU_SLOT + NUM_OBJECTS; slot++) begin
+      obj_t object;
+      object = obj_t'(slot_word(slot));
+      if (object.reserved !== '0 || (object != '0 && object.valid !== 1'b1))
+        fail($sformatf("output slot %0d: reserved or valid bit of a tau", slot));
     end
-    for (int word = 1; word < WORDS_PER_FRAME - 1; word++) begin
-      if (words[3][word] !== '0) fail("output slots 42 to 55 not zero");
+    for (int slot = TAU_SLOT + NUM_OBJECTS; slot < NUM_SLOTS; slot++) begin
+      if (slot_word(slot) !== '0) fail($sformatf("output slot %0d not zero", slot));
     end
 
     // Failed-lane mask
