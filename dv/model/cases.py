@@ -7,7 +7,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from config import ET_SAT, TOWERS_PER_LANE
+from config import ET_SAT, HALO, OBJ_ET_MAX, TOWERS_PER_LANE
 from logs import LogError
 from trigger import unpack_lanes
 
@@ -21,7 +21,24 @@ RULES = {
     "no_object":  "no cluster and no jet",
     "sat_object": "an object with its sat bit",
     "sat_sums":   "ET, Ex and Ey flags set",
+    "one_tau":    "exactly one tau",
+    "no_tau":     "no tau",
+    "sat_tau":    "a tau of E_T 0xFFFF with its sat bit",
+    "sat_tau_only": "exactly one tau, saturated, with no other sat bit or sum flag",
+    "iso_equal":  "one tau with 128 * ring = fraction * cluster and iso 1",
+    "iso_above":  "one tau with 128 * ring one ring count above fraction * cluster and iso 0",
+    "tower_shared": "one tau and one cluster on the same tower",
+    "tile_shared": "one tau and one cluster on different towers of one 2x2 tile",
+    "tau_full":   "more tau candidates than reported slots, every slot filled",
+    "every_tile": "a tau candidate in every 2x2 tile",
 }
+
+# Case parameters that a rule needs, given as name=value on the case line
+PARAMETERS = {
+    "iso_equal": ("fraction",),
+    "iso_above": ("fraction",),
+}
+ISO_SCALE = 128
 
 
 @dataclass
@@ -32,6 +49,7 @@ class DirectedCase:
     rule: str
     towers: dict
     line: int
+    parameters: dict
 
 
 def read_cases(path, build):
@@ -52,7 +70,15 @@ def read_cases(path, build):
                 raise LogError(f"{where}: window {first}..{last} is empty or overlaps the one "
                                f"before")
             towers = {}
+            parameters = {}
             for token in fields[4:]:
+                key, equals, value = token.partition("=")
+                if equals:
+                    if not key or not value.isdigit() or key in parameters:
+                        raise LogError(f"{where}: parameter '{token}' is not name=number or "
+                                       f"is repeated")
+                    parameters[key] = int(value)
+                    continue
                 parts = token.split(":")
                 if len(parts) != 4 or not all(part.isdigit() for part in parts):
                     raise LogError(f"{where}: tower '{token}' is not eta:phi:em:had")
@@ -64,7 +90,10 @@ def read_cases(path, build):
                 towers[(eta, phi)] = (em, had)
             if not towers:
                 raise LogError(f"{where}: case {name} has no tower")
-            cases.append(DirectedCase(first, last, name, rule, towers, number))
+            missing = [key for key in PARAMETERS.get(rule, ()) if key not in parameters]
+            if missing:
+                raise LogError(f"{where}: rule {rule} needs {', '.join(missing)}")
+            cases.append(DirectedCase(first, last, name, rule, towers, number, parameters))
     return cases
 
 
@@ -72,8 +101,78 @@ def object_text(objects):
     return " ".join(f"{o.et}@{o.eta},{o.phi}{'s' if o.sat else ''}" for o in objects) or "-"
 
 
-def rule_met(rule, result):
+def model_taus(result):
+    """Reported taus and all tau candidates of the model, which must give both."""
+    taus = getattr(result, "taus", None)
+    candidates = getattr(result, "tau_candidates", None)
+    if taus is None or candidates is None:
+        raise LogError("the reference model gives no taus or tau candidates")
+    return taus, candidates
+
+
+def tau_isolation(result, tau):
+    """Cluster and ring of a tau from the model's calibrated towers, summed here."""
+    total = result.em.astype(np.int64) + result.had.astype(np.int64)
+    eta = tau.eta + HALO
+    phi = tau.phi + HALO
+
+    def box(half):
+        rows = slice(max(eta - half, 0), eta + half + 1)
+        columns = slice(max(phi - half, 0), phi + half + 1)
+        return int(total[rows, columns].sum())
+
+    squares = [int(total[eta + d_eta:eta + d_eta + 2, phi + d_phi:phi + d_phi + 2].sum())
+               for d_eta in (-1, 0) for d_phi in (-1, 0)]
+    return max(squares), box(2) - box(1)
+
+
+def iso_margin(case, result, taus):
+    """128 * ring - fraction * cluster of the only tau, or None."""
+    if len(taus) != 1 or taus[0].sat:
+        return None
+    cluster, ring = tau_isolation(result, taus[0])
+    if cluster != taus[0].et:
+        return None
+    return ISO_SCALE * ring - case.parameters["fraction"] * cluster
+
+
+def tau_rule_met(case, result, build):
+    rule = case.rule
     sums = result.sums
+    taus, candidates = model_taus(result)
+    clusters = result.clusters
+    if rule == "one_tau":
+        return len(taus) == 1
+    if rule == "no_tau":
+        return not taus
+    if rule == "sat_tau":
+        return any(o.sat and o.et == OBJ_ET_MAX for o in taus)
+    if rule == "sat_tau_only":
+        flags = sums.et_flag or sums.ht_flag or sums.ex_flag or sums.ey_flag
+        others = any(o.sat for o in clusters + result.jets)
+        return len(taus) == 1 and bool(taus[0].sat) and taus[0].et == OBJ_ET_MAX \
+            and not others and not flags
+    if rule == "iso_equal":
+        return iso_margin(case, result, taus) == 0 and taus[0].iso == 1
+    if rule == "iso_above":
+        margin = iso_margin(case, result, taus)
+        return margin is not None and 0 < margin <= ISO_SCALE and taus[0].iso == 0
+    if rule in ("tower_shared", "tile_shared"):
+        if len(taus) != 1 or len(clusters) != 1 or taus[0].tile != clusters[0].tile:
+            return False
+        same = (taus[0].eta, taus[0].phi) == (clusters[0].eta, clusters[0].phi)
+        return same == (rule == "tower_shared")
+    if rule == "tau_full":
+        return len(candidates) > build.num_objects and len(taus) == build.num_objects
+    tiles = build.core_eta * build.core_phi // 4
+    return len(candidates) == tiles and len(taus) == min(tiles, build.num_objects)
+
+
+def rule_met(case, result, build):
+    rule = case.rule
+    sums = result.sums
+    if rule not in ("one_each", "no_cluster", "no_object", "sat_object", "sat_sums"):
+        return tau_rule_met(case, result, build)
     if rule == "one_each":
         return len(result.clusters) == 1 and len(result.jets) == 1
     if rule == "no_cluster":
@@ -151,10 +250,14 @@ class CaseCheck:
                 differ = self.towers_differ(case, em, had, failed)
                 if differ is not None:
                     self.failures.append(f"{where}: {differ}")
-                if not rule_met(case.rule, result):
+                try:
+                    met = rule_met(case, result, self.build)
+                except LogError as error:
+                    self.failures.append(f"{where}: {error}")
+                    continue
+                if not met:
                     self.failures.append(f"{where}: {RULES[case.rule]} expected, the model "
-                                         f"finds clusters {object_text(result.clusters)}, jets "
-                                         f"{object_text(result.jets)}")
+                                         f"finds {self.objects(result)}")
             if not compared:
                 self.lines.append(f"{case.name:<16} {len(crossings)} crossings, none compared")
                 continue
@@ -163,9 +266,22 @@ class CaseCheck:
             flags = "".join(name for name, flag in (("E", sums.et_flag), ("H", sums.ht_flag),
                                                     ("x", sums.ex_flag), ("y", sums.ey_flag))
                             if flag) or "-"
+            try:
+                verdict = "met" if rule_met(case, result, self.build) else "NOT MET"
+            except LogError:
+                verdict = "NOT DECIDED"
             self.lines.append(
                 f"{case.name:<16} BCN {crossing.data_bcn} orbit {crossing.data_orbit} cycle "
                 f"{crossing.cycle}, {len(compared)} of {len(crossings)} compared, "
-                f"{len(case.towers)} towers, failed lanes {failed:x}: clusters "
-                f"{object_text(result.clusters)}, jets {object_text(result.jets)}, flags {flags}, "
-                f"{case.rule} {'met' if rule_met(case.rule, result) else 'NOT MET'}")
+                f"{len(case.towers)} towers, failed lanes {failed:x}: {self.objects(result)}, "
+                f"flags {flags}, {case.rule} {verdict}")
+
+    @staticmethod
+    def objects(result):
+        text = f"clusters {object_text(result.clusters)}, jets {object_text(result.jets)}"
+        taus = getattr(result, "taus", None)
+        if taus is not None:
+            text += f", taus {object_text(taus)}"
+            if any(o.iso for o in taus):
+                text += f" (isolated {object_text([o for o in taus if o.iso])})"
+        return text
