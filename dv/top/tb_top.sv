@@ -200,6 +200,7 @@ module tb_top;
     `include "tb_scenarios.svh"
     `include "tb_scen_relock.svh"
     `include "tb_scen_lower.svh"
+    `include "tb_scen_tau.svh"
   endclass
   /* verilator lint_on DECLFILENAME */
 
@@ -332,6 +333,7 @@ module tb_top;
         if (!test_known) test_known = scenario.align_faults_test_cycles(test_name, max_cycles);
         if (!test_known) test_known = scenario.spec_test_cycles(test_name, max_cycles);
         if (!test_known) test_known = scenario.reset_test_cycles(test_name, max_cycles);
+        if (!test_known) test_known = scenario.tau_test_cycles(test_name, max_cycles);
         if (!test_known) begin
           fail($sformatf("unknown test %s", test_name));
           max_cycles = 0;
@@ -368,6 +370,7 @@ module tb_top;
         if (!handled) scenario.run_align_faults_test(test_name, handled);
         if (!handled) scenario.run_spec_test(test_name, handled);
         if (!handled) scenario.run_reset_test(test_name, handled);
+        if (!handled) scenario.run_tau_test(test_name, handled);
         if (!handled) scenario.run_ctrl_test(test_name);
       end
     endcase

@@ -22,6 +22,9 @@ TOP_TEST_NAMES += relock_lower_counts align_latency_change align_latency_counter
 TOP_TEST_NAMES += align_faults align_playback
 TOP_TEST_NAMES += spec_registers spec_ecr spec_busy spec_dropped
 TOP_TEST_NAMES += spec_reset_core spec_reset_access spec_reset_apb
+TOP_TEST_NAMES += tau_plateau_small tau_halo_small tau_sat_small tau_iso_small tau_eg_tile_small
+TOP_TEST_NAMES += tau_thresholds_small tau_registers_small tau_full_small
+TOP_TEST_NAMES += tau_cases tau_full tau_burst
 TOP_SIM_TESTS  := $(addprefix top-,$(TOP_TEST_NAMES))
 TOP_TESTS      := $(TOP_SIM_TESTS) model-selftest
 TOP_MODELS     := $(BUILD)/top/default/Vtb_top $(BUILD)/top/small/Vtb_top
@@ -74,6 +77,14 @@ TOP_CONFIG_spec_dropped           := small
 TOP_CONFIG_spec_reset_core        := small
 TOP_CONFIG_spec_reset_access      := small
 TOP_CONFIG_spec_reset_apb         := small
+TOP_CONFIG_tau_plateau_small      := small
+TOP_CONFIG_tau_halo_small         := small
+TOP_CONFIG_tau_sat_small          := small
+TOP_CONFIG_tau_iso_small          := small
+TOP_CONFIG_tau_eg_tile_small      := small
+TOP_CONFIG_tau_thresholds_small   := small
+TOP_CONFIG_tau_registers_small    := small
+TOP_CONFIG_tau_full_small         := small
 
 .PHONY: top-build $(TOP_TESTS)
 
