@@ -742,3 +742,38 @@ sub-blocks are given in the table below.
 
 The worst setup slack of the unit timed alone at the slow corner is 1105 ps,
 on the row quantities of ``dbk_egamma_row``.
+
+10.5 Finder layer
+-----------------
+
+The parameter LAYER (type eg_layer_e of ``dbk_egamma_pkg``) of ``dbk_egamma``
+and of each sub-block selects the value that the finder seeds and clusters on.
+EG_LAYER_EM, the default, gives the electron/photon finder of the sections
+above. EG_LAYER_TOTAL gives the tau finder, which runs the same seed, 3x3
+maxima and 2x2 cluster on the tower total. The ring sum, the isolation test,
+the candidate word and the batch timing of section 10.3 are common to both
+layers, so tau batches leave in the same cycles as cluster batches. The
+differences are listed in the table below.
+
+.. table:: Finder layers
+
+   ======================  ===========================  ===========================
+   Item                    EG_LAYER_EM                  EG_LAYER_TOTAL
+   ======================  ===========================  ===========================
+   Seed and cluster value  EM value, 10 bits            Tower total, 11 bits
+   Pair and cluster sums   11 and 12 bits               12 and 13 bits
+   Saturation flag         EM value of 1023 in the 3x3  Either layer 1023 in the 3x3
+   Hadronic sum and veto   Built                        Not built
+   Registers               EG_SEED_THRESHOLD,           TAU_SEED_THRESHOLD,
+                           EG_HAD_FRACTION,             TAU_ISO_FRACTION
+                           EG_ISO_FRACTION
+   ======================  ===========================  ===========================
+
+The row, tile and width types of a layer are held in the parameterized class
+eg_types of ``dbk_egamma_pkg``, which serves only as a type container for the
+ports. A packed struct member cannot be empty, so the hadronic fields of the
+total layer keep one bit tied to zero, which synthesis removes. The EM layer
+elaborates to the same logic as before the parameter was added, which the
+unchanged layout fingerprints of its sub-blocks show. Conditions on the layer
+are written as procedural if statements, because a conditional operator adds
+cells to the elaborated design even when its condition is constant.
