@@ -1,17 +1,31 @@
 // ============================================================================
-// tb_egamma.sv : electron/photon finder unit test
+// tb_egamma.sv : electron/photon and tau finder unit test
 // ============================================================================
 
-module tb_egamma;
+module tb_egamma
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
   import tb_bus_pkg::*;
+#(
+    parameter dbk_egamma_pkg::eg_layer_e LAYER = dbk_egamma_pkg::EG_LAYER_EM
+);
 
   // Stated latency from the rows_first_i cycle to the batch of core group 0
   localparam int LATENCY = 8;
   localparam int WATCHDOG = 200000;
   localparam int ET_LIMIT = 1023;
   localparam int GAP_CYCLES = 2;
+
+  // Finder layer
+  localparam bit TAU = (LAYER == dbk_egamma_pkg::EG_LAYER_TOTAL);
+  localparam int VALUE_LIMIT = TAU ? 2 * ET_LIMIT : ET_LIMIT;
+  localparam int THRESHOLD_MAX = TAU ? 2047 : 1023;
+  localparam logic [REG_ADDR_W-1:0] SEED_THRESHOLD_ADDR =
+      TAU ? TAU_SEED_THRESHOLD_ADDR : EG_SEED_THRESHOLD_ADDR;
+  localparam logic [REG_ADDR_W-1:0] ISO_FRACTION_ADDR =
+      TAU ? TAU_ISO_FRACTION_ADDR : EG_ISO_FRACTION_ADDR;
+  localparam int SEED_THRESHOLD_RESET = TAU ? TAU_SEED_THRESHOLD_RESET : EG_SEED_THRESHOLD_RESET;
+  localparam int ISO_FRACTION_RESET = TAU ? TAU_ISO_FRACTION_RESET : EG_ISO_FRACTION_RESET;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -46,7 +60,9 @@ module tb_egamma;
   tb_reg_bus_if bus_if (.clk(clk));
   reg_bus_master reg_bus = new(bus_if, REG_WINDOW);
 
-  dbk_egamma u_dut (
+  dbk_egamma #(
+      .LAYER(LAYER)
+  ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .rows_valid_i(rows_valid),
@@ -97,6 +113,17 @@ module tb_egamma;
     end
   endfunction
 
+  // A tau value is split at random between the two layers
+  function automatic void set_value(input int r, input int c, input int value);
+    if (TAU) begin
+      em[r][c] = $urandom_range((value > ET_LIMIT) ? value - ET_LIMIT : 0,
+                                (value < ET_LIMIT) ? value : ET_LIMIT);
+      had[r][c] = value - em[r][c];
+    end else begin
+      em[r][c] = value;
+    end
+  endfunction
+
   // ==========================================================================
   // Reference finder, written from the specification
   // ==========================================================================
@@ -110,12 +137,21 @@ module tb_egamma;
     return had[r][c];
   endfunction
 
+  // Seed layer: the EM value, or the tower total for taus
+  function automatic int value_at(input int r, input int c);
+    return TAU ? em_at(r, c) + had_at(r, c) : em_at(r, c);
+  endfunction
+
+  function automatic bit saturated_at(input int r, input int c);
+    return (em_at(r, c) == ET_LIMIT) || (TAU && had_at(r, c) == ET_LIMIT);
+  endfunction
+
   // Outside positions keep the raster index they would have
   function automatic bit beats(input int r1, input int c1, input int r2, input int c2);
     int v1;
     int v2;
-    v1 = em_at(r1, c1);
-    v2 = em_at(r2, c2);
+    v1 = value_at(r1, c1);
+    v2 = value_at(r2, c2);
     if (v1 != v2) return v1 > v2;
     return (r1 * PHI + c1) < (r2 * PHI + c2);
   endfunction
@@ -144,7 +180,7 @@ module tb_egamma;
         int   tile;
         obj_t obj;
 
-        seed = (em[r][c] >= active_threshold) && (em[r][c] > 0);
+        seed = (value_at(r, c) >= active_threshold) && (value_at(r, c) > 0);
         for (int dr = -1; dr <= 1; dr++) begin
           for (int dc = -1; dc <= 1; dc++) begin
             if ((dr != 0 || dc != 0) && !beats(r, c, r + dr, c + dc)) seed = 0;
@@ -161,7 +197,8 @@ module tb_egamma;
         for (int r0 = r - 1; r0 <= r; r0++) begin
           for (int c0 = c - 1; c0 <= c; c0++) begin
             int quad;
-            quad = em_at(r0, c0) + em_at(r0, c0 + 1) + em_at(r0 + 1, c0) + em_at(r0 + 1, c0 + 1);
+            quad = value_at(r0, c0) + value_at(r0, c0 + 1) + value_at(r0 + 1, c0) +
+                value_at(r0 + 1, c0 + 1);
             if (quad > cluster) cluster = quad;
           end
         end
@@ -178,13 +215,14 @@ module tb_egamma;
             if (dr >= -1 && dr <= 1 && dc >= -1 && dc <= 1) begin
               sum3 += total;
               had_sum += had_at(r + dr, c + dc);
-              if (em_at(r + dr, c + dc) == ET_LIMIT) sat = 1;
+              if (saturated_at(r + dr, c + dc)) sat = 1;
             end
           end
         end
         ring = sum5 - sum3;
 
-        if (128 * had_sum > active_had_fraction * cluster) continue;
+        // Taus have no hadronic veto
+        if (!TAU && 128 * had_sum > active_had_fraction * cluster) continue;
 
         obj                                    = '0;
         obj.valid                              = 1'b1;
@@ -349,10 +387,11 @@ module tb_egamma;
       fail($sformatf("read %h got %h expected %h", addr, rdata, value));
   endtask
 
+  // The tau block has no hadronic fraction, so its value is kept only in the model
   task automatic configure(input int threshold, input int had_fraction, input int iso_fraction);
-    reg_write(EG_SEED_THRESHOLD_ADDR, threshold, 4'hF, 1'b0);
-    reg_write(EG_HAD_FRACTION_ADDR, had_fraction, 4'hF, 1'b0);
-    reg_write(EG_ISO_FRACTION_ADDR, iso_fraction, 4'hF, 1'b0);
+    reg_write(SEED_THRESHOLD_ADDR, threshold, 4'hF, 1'b0);
+    if (!TAU) reg_write(EG_HAD_FRACTION_ADDR, had_fraction, 4'hF, 1'b0);
+    reg_write(ISO_FRACTION_ADDR, iso_fraction, 4'hF, 1'b0);
     shadow_threshold    = threshold;
     shadow_had_fraction = had_fraction;
     shadow_iso_fraction = iso_fraction;
@@ -389,20 +428,18 @@ module tb_egamma;
     end
     if (bus_if.rsp.ready !== 1'b1 || bus_if.rsp.error !== 1'b0) fail("write during commit");
     @(negedge clk);
-    case (addr)
-      EG_SEED_THRESHOLD_ADDR: shadow_threshold = value;
-      EG_HAD_FRACTION_ADDR:   shadow_had_fraction = value;
-      default:                shadow_iso_fraction = value;
-    endcase
+    if (addr == SEED_THRESHOLD_ADDR) shadow_threshold = value;
+    else if (addr == EG_HAD_FRACTION_ADDR) shadow_had_fraction = value;
+    else shadow_iso_fraction = value;
   endtask
 
   function automatic void reset_config();
-    active_threshold    = EG_SEED_THRESHOLD_RESET;
+    active_threshold    = SEED_THRESHOLD_RESET;
     active_had_fraction = EG_HAD_FRACTION_RESET;
-    active_iso_fraction = EG_ISO_FRACTION_RESET;
-    shadow_threshold    = EG_SEED_THRESHOLD_RESET;
+    active_iso_fraction = ISO_FRACTION_RESET;
+    shadow_threshold    = SEED_THRESHOLD_RESET;
     shadow_had_fraction = EG_HAD_FRACTION_RESET;
-    shadow_iso_fraction = EG_ISO_FRACTION_RESET;
+    shadow_iso_fraction = ISO_FRACTION_RESET;
   endfunction
 
   // ==========================================================================
@@ -436,7 +473,7 @@ module tb_egamma;
     r0 = $urandom_range(HALO, HALO + CORE_ETA - height);
     c0 = $urandom_range(HALO, HALO + CORE_PHI - width);
     for (int r = r0; r < r0 + height; r++) begin
-      for (int c = c0; c < c0 + width; c++) em[r][c] = value;
+      for (int c = c0; c < c0 + width; c++) set_value(r, c, value);
     end
   endfunction
 
@@ -463,6 +500,9 @@ module tb_egamma;
       random_array(occupancy[n%4], em_max[(n/4)%4], (n % 3 == 0) ? 1023 : 20);
       if (n % 7 == 0) begin
         for (int k = 0; k < 6; k++) em[$urandom_range(ETA-1)][$urandom_range(PHI-1)] = ET_LIMIT;
+        if (TAU) begin
+          for (int k = 0; k < 3; k++) had[$urandom_range(ETA-1)][$urandom_range(PHI-1)] = ET_LIMIT;
+        end
       end
       send_crossing();
     end
@@ -490,24 +530,24 @@ module tb_egamma;
       case (n % 4)
         0: begin
           // Halo row above the core beats the first core row
-          em[HALO-1][c] = 200;
-          em[HALO][c]   = (n < 4) ? 100 : 200;
+          set_value(HALO - 1, c, 200);
+          set_value(HALO, c, (n < 4) ? 100 : 200);
           expect_objects(0, "halo above");
         end
         1: begin
           // Halo row below the core, equal values go to the core tower
-          em[HALO+CORE_ETA][c]   = (n < 4) ? 300 : 150;
-          em[HALO+CORE_ETA-1][c] = 150;
+          set_value(HALO + CORE_ETA, c, (n < 4) ? 300 : 150);
+          set_value(HALO + CORE_ETA - 1, c, 150);
           expect_objects((n < 4) ? 0 : 1, "halo below");
         end
         2: begin
-          em[r][HALO-1] = 90;
-          em[r][HALO]   = (n < 4) ? 50 : 90;
+          set_value(r, HALO - 1, 90);
+          set_value(r, HALO, (n < 4) ? 50 : 90);
           expect_objects(0, "halo left");
         end
         default: begin
-          em[r][HALO+CORE_PHI]   = (n < 4) ? 91 : 90;
-          em[r][HALO+CORE_PHI-1] = 90;
+          set_value(r, HALO + CORE_PHI, (n < 4) ? 91 : 90);
+          set_value(r, HALO + CORE_PHI - 1, 90);
           expect_objects((n < 4) ? 0 : 1, "halo right");
         end
       endcase
@@ -530,8 +570,57 @@ module tb_egamma;
     end
   endtask
 
+  // Seed of 340 with eight towers of 100 around it, so the cluster is 640 and
+  // the ring limit is 5 * TAU_ISO_FRACTION. The ring is spread over its 16
+  // towers, each below its 3x3 neighbour, so that no ring tower is a seed.
+  task automatic run_tau_boundaries();
+    for (int n = 0; n < 24; n++) begin
+      expected_t expected;
+      int        seeds;
+      int        r;
+      int        c;
+      int        offset;
+      int        ring;
+      int        index;
+      clear_array();
+      r = core_row();
+      c = core_column();
+      offset = n % 3 - 1;
+      if (active_iso_fraction == 0 && offset < 0) offset = 0;
+      ring = 5 * active_iso_fraction + offset;
+      for (int dr = -1; dr <= 1; dr++) begin
+        for (int dc = -1; dc <= 1; dc++)
+        set_value(r + dr, c + dc, (dr == 0 && dc == 0) ? 340 : 100);
+      end
+      index = 0;
+      for (int dr = -2; dr <= 2; dr++) begin
+        for (int dc = -2; dc <= 2; dc++) begin
+          if (dr < -1 || dr > 1 || dc < -1 || dc > 1) begin
+            set_value(r + dr, c + dc, ring / 16 + ((index < ring % 16) ? 1 : 0));
+            index++;
+          end
+        end
+      end
+      reference(expected, seeds);
+      expect_objects(1, "iso boundary");
+      for (int b = 0; b < CORE_GROUPS; b++) begin
+        for (int i = 0; i < EG_BATCH; i++) begin
+          if (expected[b][i].valid && (expected[b][i].iso != (offset <= 0) ||
+                                       expected[b][i].et != 16'd640)) begin
+            fail($sformatf("iso boundary: reference object %h for ring %0d", expected[b][i], ring));
+          end
+        end
+      end
+      send_crossing();
+    end
+  endtask
+
   // Seed of 256 alone, so the cluster is 256 and each fraction step is 2 GeV
   task automatic run_boundaries();
+    if (TAU) begin
+      run_tau_boundaries();
+      return;
+    end
     for (int n = 0; n < 24; n++) begin
       int r;
       int c;
@@ -583,32 +672,108 @@ module tb_egamma;
     end
   endtask
 
+  // A saturated hadronic layer sets sat of a tau whose 3x3 holds it, and a
+  // tower with hadronic energy alone can be the seed.
+  task automatic run_tau_saturation();
+    for (int n = 0; n < 6; n++) begin
+      expected_t expected;
+      int        seeds;
+      int        r;
+      int        c;
+      int        found;
+      clear_array();
+      r = core_row();
+      c = core_column();
+      em[r][c] = 1000;
+      had[r][c] = 600;
+      case (n % 3)
+        0: had[r+1][c-1] = ET_LIMIT;
+        1: had[r-2][c+2] = ET_LIMIT;
+        default: begin
+          em[r][c]  = 0;
+          had[r][c] = ET_LIMIT;
+        end
+      endcase
+      reference(expected, seeds);
+      // The saturated ring tower is a tau of its own when it lies in the core
+      expect_objects((n % 3 == 1 && r - 2 >= HALO && c + 2 < HALO + CORE_PHI) ? 2 : 1,
+                     "tau saturation");
+      found = 0;
+      for (int b = 0; b < CORE_GROUPS; b++) begin
+        for (int i = 0; i < EG_BATCH; i++) begin
+          if (expected[b][i].valid && expected[b][i].eta == OBJ_ETA_W'(r - HALO) &&
+              expected[b][i].phi == OBJ_PHI_W'(c - HALO)) begin
+            found++;
+            if (expected[b][i].sat != (n % 3 != 1) ||
+                expected[b][i].et != ((n % 3 == 1) ? 16'd1600 : 16'hFFFF)) begin
+              fail($sformatf("tau saturation: reference object %h", expected[b][i]));
+            end
+          end
+        end
+      end
+      if (found != 1) fail("tau saturation: no reference object at the seed");
+      send_crossing();
+    end
+  endtask
+
+  // Thresholds of 0, of the largest seed value and of the register maximum
+  task automatic run_threshold_limits();
+    int thresholds[4] = '{0, VALUE_LIMIT - 1, VALUE_LIMIT, THRESHOLD_MAX};
+    for (int k = 0; k < 4; k++) begin
+      drain();
+      configure(thresholds[k], active_had_fraction, active_iso_fraction);
+      commit();
+      for (int n = 0; n < 4; n++) begin
+        int value;
+        value = (k == 0) ? n % 2 : VALUE_LIMIT - n % 2;
+        clear_array();
+        set_value(core_row(), core_column(), value);
+        expect_objects((value >= thresholds[k] && value > 0) ? 1 : 0, "threshold limit");
+        send_crossing();
+      end
+    end
+    drain();
+  endtask
+
   task automatic run_threshold();
     for (int n = 0; n < 6; n++) begin
       clear_array();
-      em[core_row()][core_column()] = (active_threshold + (n % 3) > 0) ?
-          active_threshold + (n % 3) - 1 : 0;
+      set_value(core_row(), core_column(),
+                (active_threshold + (n % 3) > 0) ?
+                ((active_threshold + (n % 3) - 1 < VALUE_LIMIT) ?
+                 active_threshold + (n % 3) - 1 : VALUE_LIMIT) : 0);
       send_crossing();
     end
   endtask
 
   task automatic run_registers();
-    reg_check(EG_SEED_THRESHOLD_ADDR, EG_SEED_THRESHOLD_RESET, 1'b0);
-    reg_check(EG_HAD_FRACTION_ADDR, EG_HAD_FRACTION_RESET, 1'b0);
-    reg_check(EG_ISO_FRACTION_ADDR, EG_ISO_FRACTION_RESET, 1'b0);
-    reg_check(EG_SEED_THRESHOLD_ADDR + 20'h00C, 0, 1'b1);
-    reg_write(EG_SEED_THRESHOLD_ADDR + 20'h03C, 32'h1, 4'hF, 1'b1);
+    reg_check(SEED_THRESHOLD_ADDR, SEED_THRESHOLD_RESET, 1'b0);
+    if (!TAU) reg_check(EG_HAD_FRACTION_ADDR, EG_HAD_FRACTION_RESET, 1'b0);
+    reg_check(ISO_FRACTION_ADDR, ISO_FRACTION_RESET, 1'b0);
+    reg_check(SEED_THRESHOLD_ADDR + 20'h00C, 0, 1'b1);
+    reg_write(SEED_THRESHOLD_ADDR + 20'h03C, 32'h1, 4'hF, 1'b1);
+
+    // The tau block has no register where the hadronic fraction sits
+    if (TAU) begin
+      reg_check(TAU_SEED_THRESHOLD_ADDR + 20'h008, 0, 1'b1);
+      reg_write(TAU_SEED_THRESHOLD_ADDR + 20'h008, 32'h1, 4'hF, 1'b1);
+    end
 
     // Byte strobes and unused bits
-    reg_write(EG_SEED_THRESHOLD_ADDR, 32'hFFFF_FF55, 4'h1, 1'b0);
-    reg_check(EG_SEED_THRESHOLD_ADDR, 32'h55, 1'b0);
-    reg_write(EG_SEED_THRESHOLD_ADDR, 32'h0000_0300, 4'h2, 1'b0);
-    reg_check(EG_SEED_THRESHOLD_ADDR, 32'h355, 1'b0);
-    reg_write(EG_HAD_FRACTION_ADDR, 32'hABCD_EF12, 4'hE, 1'b0);
-    reg_check(EG_HAD_FRACTION_ADDR, EG_HAD_FRACTION_RESET, 1'b0);
-    reg_write(EG_ISO_FRACTION_ADDR + 20'h1, 32'h0000_00C3, 4'hF, 1'b0);
-    reg_check(EG_ISO_FRACTION_ADDR, 32'hC3, 1'b0);
-    shadow_threshold    = 32'h355;
+    reg_write(SEED_THRESHOLD_ADDR, 32'hFFFF_FF55, 4'h1, 1'b0);
+    reg_check(SEED_THRESHOLD_ADDR, 32'h55, 1'b0);
+    reg_write(SEED_THRESHOLD_ADDR, 32'hFFFF_FF00, 4'h2, 1'b0);
+    reg_check(SEED_THRESHOLD_ADDR, TAU ? 32'h755 : 32'h355, 1'b0);
+    if (!TAU) begin
+      reg_write(EG_HAD_FRACTION_ADDR, 32'hABCD_EF12, 4'hE, 1'b0);
+      reg_check(EG_HAD_FRACTION_ADDR, EG_HAD_FRACTION_RESET, 1'b0);
+    end else begin
+      reg_write(ISO_FRACTION_ADDR, 32'hABCD_EF12, 4'hE, 1'b0);
+      reg_check(ISO_FRACTION_ADDR, ISO_FRACTION_RESET, 1'b0);
+    end
+    reg_write(ISO_FRACTION_ADDR + 20'h1, 32'h0000_00C3, 4'hF, 1'b0);
+    reg_check(ISO_FRACTION_ADDR, 32'hC3, 1'b0);
+    shadow_threshold    = TAU ? 32'h755 : 32'h355;
     shadow_iso_fraction = 32'hC3;
   endtask
 
@@ -645,7 +810,7 @@ module tb_egamma;
     drain();
 
     // Reset configuration for the directed cases
-    configure(EG_SEED_THRESHOLD_RESET, EG_HAD_FRACTION_RESET, EG_ISO_FRACTION_RESET);
+    configure(SEED_THRESHOLD_RESET, EG_HAD_FRACTION_RESET, ISO_FRACTION_RESET);
     commit();
     run_plateaus();
     run_halo();
@@ -653,17 +818,18 @@ module tb_egamma;
     run_boundaries();
     run_threshold();
     drain();
-    configure(EG_SEED_THRESHOLD_RESET, 255, EG_ISO_FRACTION_RESET);
+    configure(SEED_THRESHOLD_RESET, 255, ISO_FRACTION_RESET);
     commit();
-    run_hadronic_saturation();
-    drain();
+    if (TAU) run_tau_saturation();
+    else run_hadronic_saturation();
+    run_threshold_limits();
 
     // Write in the commit cycle
     configure(10, 32, 32);
     commit();
-    reg_write(EG_SEED_THRESHOLD_ADDR, 20, 4'hF, 1'b0);
+    reg_write(SEED_THRESHOLD_ADDR, 20, 4'hF, 1'b0);
     shadow_threshold = 20;
-    write_during_commit(EG_SEED_THRESHOLD_ADDR, 30);
+    write_during_commit(SEED_THRESHOLD_ADDR, 30);
     run_threshold();
     drain();
     commit();
@@ -698,7 +864,7 @@ module tb_egamma;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    reg_check(EG_SEED_THRESHOLD_ADDR, EG_SEED_THRESHOLD_RESET, 1'b0);
+    reg_check(SEED_THRESHOLD_ADDR, SEED_THRESHOLD_RESET, 1'b0);
     run_random(8);
     run_plateaus();
     drain();
