@@ -183,10 +183,10 @@ The finders consume the stream and emit one batch of candidates per core row
 group, in group order, each with a valid pulse. A jet batch holds the
 JET_BATCH tiles of one tile row and a cluster or tau batch the EG_BATCH tiles
 of two tile rows, element i being tile b * BATCH + i. The tau batches leave
-``u_tau`` in the same cycles as the cluster batches leave ``u_egamma``. An empty tile is the all-zero
-object. ``dbk_sorter`` derives the tile index of a candidate from its batch and
-position and pulses its valid with the sorted list. ``dbk_esums`` pulses its
-valid with the four sums.
+``u_tau`` in the same cycles as the cluster batches leave ``u_egamma``. An
+empty tile is the all-zero object. ``dbk_sorter`` derives the tile index of a
+candidate from its batch and position and pulses its valid with the sorted
+list. ``dbk_esums`` pulses its valid with the four sums.
 
 ``dbk_out_fmt`` captures each result on its valid and starts the output frame
 OUT_START_DELAY cycles after ``rows_first``, so every crossing leaves at the
@@ -293,9 +293,9 @@ leaves exactly then.
 ``rows_first`` in a four-entry queue, an instance of the common flip-flop FIFO
 cell ``dbk_fifo``. A pulse delay line of START_DELAY - 2 cycles marks the load
 cycle L, in which the captured jet, cluster and tau lists and the sums are
-assembled into the 28-word record register. The record register drives ``rec_o`` and is
-read by the word sequencer, which produces words 0 to 7 of all four lanes in
-cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each lane is
+assembled into the 28-word record register. The record register drives
+``rec_o`` and is read by the word sequencer, which produces words 0 to 7 of all
+four lanes in cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each lane is
 updated by one 64-bit parallel step per word. Each CRC bit is the XOR of a
 constant set of data and state bits, and the package builds these tap matrices
 from the polynomial at elaboration. The lane receivers use the same function.
