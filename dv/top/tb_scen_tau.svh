@@ -226,15 +226,19 @@ task automatic tau_stop();
   stop_run();
 endtask
 
+// The watch starts before the first accept, so it never sees part of an event
 task automatic tau_open_cases();
-  tau_case_fd = $fopen({out_dir, "/cases.log"}, "w");
-  if (tau_case_fd == 0) fail("cannot open cases.log");
-  phy.hold_towers = 1;
-  corner_clear();
   tau_watching = 1;
   fork
     tau_watch();
   join_none
+  tau_case_fd = $fopen({out_dir, "/cases.log"}, "w");
+  if (tau_case_fd == 0) fail("cannot open cases.log");
+endtask
+
+task automatic tau_hold_towers();
+  phy.hold_towers = 1;
+  corner_clear();
 endtask
 
 task automatic tau_close_cases();
@@ -397,11 +401,11 @@ task automatic test_tau_cases(tau_set_e which);
   reg_write(JET_SEED_THRESHOLD_ADDR, TAU_CASE_JET_THRESHOLD);
   write_trig(0);
   phy.random_skews();
+  tau_open_cases();
   start_crossings(TAU_ORBIT);
   tau_start(TAU_SEED_THRESHOLD_RESET, TAU_CASE_ISO_FRACTION, 1);
   check_lanes_locked();
-
-  tau_open_cases();
+  tau_hold_towers();
   if (which & TAU_SET_PLATEAU) tau_plateau_cases();
   if (which & TAU_SET_HALO) tau_halo_cases();
   if (which & TAU_SET_ISO) tau_iso_cases();
@@ -438,9 +442,10 @@ task automatic test_tau_full();
   rule = (NUM_EG_TILES > NUM_OBJECTS) ? "tau_full" : "every_tile";
   write_trig(0);
   phy.random_skews();
+  tau_open_cases();
   start_crossings(TAU_ORBIT);
   tau_start(TAU_SEED_THRESHOLD_RESET, TAU_ISO_FRACTION_RESET, 1);
-  tau_open_cases();
+  tau_hold_towers();
   for (int step = 0; step < 4; step++) begin
     tau_fill_tiles();
     tau_hold($sformatf("tau_tiles_%0d", step), rule);
@@ -455,8 +460,9 @@ endtask
 task automatic test_tau_thresholds();
   write_trig(0);
   phy.random_skews();
-  start_crossings(TAU_ORBIT);
   tau_open_cases();
+  start_crossings(TAU_ORBIT);
+  tau_hold_towers();
 
   // Seed threshold 0: a total of 1 seeds
   tau_start(0, TAU_ISO_FRACTION_RESET, 1);
@@ -544,8 +550,9 @@ task automatic test_tau_registers();
   // Threshold 300 and fraction 64 from here on
   write_trig(0);
   phy.random_skews();
-  start_crossings(TAU_ORBIT);
   tau_open_cases();
+  start_crossings(TAU_ORBIT);
+  tau_hold_towers();
   wait_crossings(2);
   reg_write(CONTROL_ADDR, 32'(1) << CONTROL_START_BIT);
   reg_write(TAU_SEED_THRESHOLD_ADDR, 32'd5);
