@@ -121,7 +121,8 @@ module dbk_cov_ctrl
                                 BCN_ERR_LIMIT_ADDR, EG_SEED_THRESHOLD_ADDR,
                                 EG_HAD_FRACTION_ADDR, EG_ISO_FRACTION_ADDR,
                                 JET_SEED_THRESHOLD_ADDR, PU_THRESHOLD_ADDR, HT_THRESHOLD_ADDR,
-                                L1_LATENCY_ADDR, READOUT_WINDOW_ADDR};
+                                L1_LATENCY_ADDR, READOUT_WINDOW_ADDR, TAU_SEED_THRESHOLD_ADDR,
+                                TAU_ISO_FRACTION_ADDR};
     if ((word_addr >= CAL_BASE && word_addr < CAL_BASE + 8 * NUM_TOWERS) ||
         (word_addr >= TRIG_BASE && word_addr < TRIG_BASE + 8 * CORE_PHI)) begin
       physics = 1'b1;
@@ -140,6 +141,10 @@ module dbk_cov_ctrl
   cp_pslverr_physics_run :
   cover property (@(posedge pclk_i) disable iff (!presetn_i)
       refused && pwrite_i && physics && !idle);
+  cp_pslverr_tau_run :
+  cover property (@(posedge pclk_i) disable iff (!presetn_i)
+      refused && pwrite_i && !idle &&
+      word_addr inside {TAU_SEED_THRESHOLD_ADDR, TAU_ISO_FRACTION_ADDR});
   cp_pslverr_orbit_run :
   cover property (@(posedge pclk_i) disable iff (!presetn_i)
       refused && pwrite_i && !idle && word_addr inside {ORBIT_LENGTH_ADDR, STROBE_CONFIRM_ADDR});
