@@ -241,7 +241,9 @@ task automatic tau_hold_towers();
   corner_clear();
 endtask
 
+// The frames of the last case leave well after its crossings
 task automatic tau_close_cases();
+  wait_crossings(12);
   phy.hold_towers = 0;
   $fclose(tau_case_fd);
   tau_watching = 0;
