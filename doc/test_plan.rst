@@ -76,8 +76,9 @@ to ``build/cov/uncovered.txt``, and annotated sources to ``build/cov/annotate``.
 ===============
 
 Every cover point is an SVA ``cover property`` in one of the cover modules
-``dbk_cov_data``, ``dbk_cov_halo`` and ``dbk_cov_ctrl`` (``dv/cov``), which
-are bound into ``dbk_top`` in both top-level models, in ``dbk_cov_lane``,
+``dbk_cov_data``, ``dbk_cov_halo``, ``dbk_cov_tau`` and ``dbk_cov_ctrl``
+(``dv/cov``), which are bound into ``dbk_top`` in both top-level models, in
+``dbk_cov_lane``,
 which is bound into every lane receiver in both top-level models and in
 ``unit-link_rx``, or in ``dbk_cov_sums``, which is bound into ``dbk_esums`` in
 the top-level models and in the four energy-sum unit tests (``unit-esums``,
@@ -168,6 +169,8 @@ reset, except for the core-reset cause itself.
    ``cp_pslverr_physics_run``       PSLVERR for a physics write outside IDLE      dbk_cov_ctrl    top-small
    ``cp_pslverr_orbit_run``         PSLVERR for ORBIT_LENGTH or STROBE_CONFIRM    dbk_cov_ctrl    top-small
                                     written outside IDLE
+   ``cp_pslverr_tau_run``           PSLVERR for a write of TAU_SEED_THRESHOLD or  dbk_cov_ctrl    top-tau_registers_small
+                                    TAU_ISO_FRACTION outside IDLE
    ``cp_pslverr_range``             PSLVERR for a value outside its range         dbk_cov_ctrl    top-small
    ``cp_pslverr_start``             PSLVERR for START outside IDLE                dbk_cov_ctrl    top-small
    ``cp_pslverr_stop``              PSLVERR for STOP outside RUNNING              dbk_cov_ctrl    top-small
@@ -197,6 +200,55 @@ reset, except for the core-reset cause itself.
    ``cp_playback_bcn``              Played crossing number taken from lane 0      dbk_cov_ctrl    top-playback
    ``cp_playback_stop``             Playback stopped                              dbk_cov_ctrl    top-playback
    ===============================  ============================================  ==============  ================
+
+3.3 Tau finder
+--------------
+
+The cover points of the tau finder are listed below. ``dbk_cov_tau`` rebuilds
+the tower totals of each crossing from the row-group stream into the finders,
+as ``dbk_cov_halo`` does, and applies the tau rules of the specification
+(Dubreka-CJT Interface, section 6.4) to them. It takes TAU_SEED_THRESHOLD and
+TAU_ISO_FRACTION from the APB writes that completed without PSLVERR, copied at
+every physics copy, so a point that depends on them is judged with the values
+of the last copy. The points on objects, flags and records read the output
+lanes and the readout port of ``dbk_top``.
+
+.. table:: Tau cover points
+
+   ============================  ==============================================  ============  ==========================
+   Cover point                   What it shows                                   Module        Hit by
+   ============================  ==============================================  ============  ==========================
+   ``cp_tau_plateau``            A tau seed with an equal total at a neighbour   dbk_cov_tau   top-tau_plateau_small
+                                 later in raster order
+   ``cp_tau_halo_max_above``     A halo total in the row above the core that     dbk_cov_tau   top-tau_halo_small
+                                 reaches the seed threshold and beats its 3x3,
+                                 next to a core tower that reaches it too
+   ``cp_tau_halo_max_below``     The same in the halo row below the core         dbk_cov_tau   top-tau_halo_small
+   ``cp_tau_halo_max_left``      The same in the halo column left of the core    dbk_cov_tau   top-tau_halo_small
+   ``cp_tau_halo_max_right``     The same in the halo column right of the core   dbk_cov_tau   top-tau_halo_small
+   ``cp_tau_sorter_full``        More tau seeds in one crossing than N           dbk_cov_tau   top-tau_full
+   ``cp_tau_list_full``          A frame with all N tau slots valid              dbk_cov_tau   top-tau_full_small
+   ``cp_tau_saturated``          A reported tau of E_T 0xFFFF with its sat bit   dbk_cov_tau   top-tau_sat_small
+   ``cp_tau_sat_only``           Bit 4 of word 0 set by a saturated tau alone,   dbk_cov_tau   top-tau_sat_small
+                                 with no saturated jet or cluster and no sum
+                                 flag
+   ``cp_tau_record_sat``         Bit 6 of word 19 in the record of the           dbk_cov_tau   top-tau_sat_small
+                                 triggered crossing of an event
+   ``cp_tau_iso_equal``          A tau seed with 128 * ring equal to             dbk_cov_tau   top-tau_iso_small
+                                 TAU_ISO_FRACTION * cluster
+   ``cp_tau_iso_above``          A tau seed with 128 * ring above                dbk_cov_tau   top-tau_iso_small
+                                 TAU_ISO_FRACTION * cluster by at most 128
+   ``cp_tau_iso_fraction_zero``  TAU_ISO_FRACTION 0 and a tau seed with an       dbk_cov_tau   top-tau_thresholds_small
+                                 empty ring
+   ``cp_tau_iso_fraction_max``   TAU_ISO_FRACTION 255 and a tau seed with        dbk_cov_tau   top-tau_thresholds_small
+                                 128 * ring equal to 255 * cluster
+   ``cp_tau_threshold_zero``     TAU_SEED_THRESHOLD 0 and a tau seed of total 1  dbk_cov_tau   top-tau_thresholds_small
+   ``cp_tau_threshold_max``      TAU_SEED_THRESHOLD 2047 and a core tower of     dbk_cov_tau   top-tau_thresholds_small
+                                 total 2046 that beats its 3x3
+   ``cp_tau_eg_tower``           A tau and a cluster reported on one tower       dbk_cov_tau   top-tau_eg_tile_small
+   ``cp_tau_eg_tile``            A tau and a cluster reported on different       dbk_cov_tau   top-tau_eg_tile_small
+                                 towers of one 2x2 tile
+   ============================  ==============================================  ============  ==========================
 
 4. Top-Level Corner Scenario
 ============================
@@ -922,8 +974,161 @@ The changed e/gamma and jet testbenches were also run at the default and small
 builds (``unit-egamma``, ``unit-egamma_small``, ``unit-jet`` and
 ``unit-jet_small``), and all four passed with edge counts of 11 or more.
 
-9. Results
-==========
+9. Tau Finder Scenarios
+=======================
+
+The tau tests hold directed tower arrays in the PHY model, as the corner
+scenario does, and every array stands alone on an otherwise empty tower array.
+The testbench writes one line per array to ``cases.log`` with the crossings
+that surely carry it, its towers, a rule and, for the isolation rules, the
+TAU_ISO_FRACTION in force. The reference model fails the run unless every one
+of these crossings was compared, carries exactly the towers of the case and
+gives objects that meet the rule. The frames and events of the run are compared
+field by field as in every test, so the design must report what the model finds
+for each case. For the isolation rules the check sums the cluster and the ring
+of the tau itself from the model's calibrated towers and requires the stated
+margin, so it also tests the model. Positions are given in core rows and
+columns from the first core tower, negative or beyond the core for halo towers,
+and fit the 4 x 8 core of the small build. The default build runs the same
+positions.
+
+The rules of the tau cases are listed below.
+
+.. table:: Rules of the tau cases
+
+   ================  ==================================================================
+   Rule              Model objects required in every crossing of the case
+   ================  ==================================================================
+   ``one_tau``       Exactly one tau
+   ``no_tau``        No tau
+   ``sat_tau``       A tau of E_T 0xFFFF with its sat bit
+   ``sat_tau_only``  Exactly one tau, of E_T 0xFFFF with its sat bit, no saturated jet
+                     or cluster and no sum flag
+   ``iso_equal``     Exactly one tau, whose 128 * ring equals TAU_ISO_FRACTION *
+                     cluster, with iso 1
+   ``iso_above``     Exactly one tau, whose 128 * ring exceeds TAU_ISO_FRACTION *
+                     cluster by 1 to 128, with iso 0
+   ``tower_shared``  Exactly one tau and one cluster, on the same tower
+   ``tile_shared``   Exactly one tau and one cluster, on different towers of one
+                     2x2 tile
+   ``tau_full``      More tau candidates than N, and N taus reported
+   ``every_tile``    One tau candidate in every 2x2 tile, and min(N, NUM_EG_TILES)
+                     taus reported
+   ================  ==================================================================
+
+The case runs write EG_HAD_FRACTION 255, JET_SEED_THRESHOLD 0x7FFF, TAU_ISO_FRACTION
+40, L1_LATENCY 16 and windows of PRE 1 and POST 1 in IDLE, then start a run with
+accepts at one in 12 crossings and a sink ready in 60 % of the cycles. The jet
+threshold keeps jets out, so that a saturated halo tower can leave the tau as
+the only saturated object. The tests are listed below.
+
+.. table:: Tau finder tests
+
+   ===========================  =======  ===================================================
+   Make target                  Build    Cases (core row, column: EM/hadronic) and rule
+   ===========================  =======  ===================================================
+   ``top-tau_plateau_small``    small    Equal totals of 150 in a 2x2 block across two tiles,
+                                         of 300 in a 3x3 block with a different split in
+                                         each column, and of 60 over the whole 4 x 8 core,
+                                         each ``one_tau``
+   ``top-tau_halo_small``       small    A halo total of 900 beside a core total of 899
+                                         above, below, left, right and diagonally, and a
+                                         hadronic halo tower of 900 beside an EM core tower
+                                         of 850, each ``no_tau``. Equal totals of 300 across
+                                         the top edge (``no_tau``) and the bottom edge
+                                         (``one_tau``)
+   ``top-tau_sat_small``        small    Saturated EM seed (1, 2: 1023/10), hadronic 1023
+                                         next to the seed (1, 5), both layers saturated
+                                         (1, 1), each ``sat_tau``, and a seed of 600/600 at
+                                         (0, 6) beside a halo tower of 0/1023
+                                         (``sat_tau_only``). Each case is held for 26
+                                         crossings with one accept whose crossing t carries
+                                         it
+   ``top-tau_iso_small``        small    Seed 400 at (1, 2), cluster 560, ring of 175 in the
+                                         core (``iso_equal``) and of 176 (``iso_above``), and
+                                         the same at (0, 5) with the ring in the halo
+   ``top-tau_eg_tile_small``    small    One EM tower of 300 (``tower_shared``), and EM 300 at
+                                         (2, 4) with a total of 350 at (3, 5), and EM 300 at
+                                         (1, 0) with a hadronic 320 at (0, 1)
+                                         (``tile_shared``)
+   ``top-tau_cases``            default  The cases of the five tests above in one run
+   ``top-tau_full``             default  Four arrays with a random seed total of 20 to 60 on
+                                         every even core position and random totals of 0 to
+                                         19 elsewhere, so all 128 tiles hold a seed
+                                         (``tau_full``)
+   ``top-tau_full_small``       small    The same on the 8 tiles of the small build
+                                         (``every_tile``)
+   ``top-tau_thresholds_small`` small    Five runs. TAU_SEED_THRESHOLD 0 with totals of 1 in
+                                         either layer (``one_tau``). 2047 with totals of 2046
+                                         and 2000 (``no_tau``). 2046 with a total of 2046
+                                         (``sat_tau``) and 2045 (``no_tau``).
+                                         TAU_ISO_FRACTION 0 with an empty ring
+                                         (``iso_equal``) and a ring of 1 (``iso_above``).
+                                         TAU_ISO_FRACTION 255 and TAU_SEED_THRESHOLD 100 with
+                                         a cluster of 128 and a ring of 255 from three towers
+                                         of 85 (``iso_equal``) and of 256 (``iso_above``)
+   ``top-tau_registers_small``  small    Register rules below, with cases at threshold 300
+                                         and fraction 64 in RUNNING and again in IDLE
+   ``top-tau_burst``            default  Readout burst pattern below
+   ===========================  =======  ===================================================
+
+In each case the seed of the tau is the tower the rule expects, because every
+other tower of its 3x3 is smaller or has an equal total and a larger raster
+index, and every ring tower of the isolation cases lies next to a larger tower
+of the 3x3 or below the seed threshold, so none of them is a seed. The check
+prints one ``case`` line per case with the clusters, jets and taus of its first
+crossing.
+
+While a sat case is held, the testbench watches the readout port on its own.
+Every event whose window reads a crossing of a sat case must have bit 6 of
+record word 19 set in that record, and the tau words of its crossing t must
+hold a valid tau of E_T 0xFFFF with its sat bit. For ``sat_tau_only`` word 19 of
+crossing t must be exactly bit 6. A sat case that no event reads out fails the
+test.
+
+``top-tau_registers_small`` reads the reset values of TAU_SEED_THRESHOLD (8)
+and TAU_ISO_FRACTION (32) and writes both in IDLE with every strobe pattern that
+changes one byte or none, reading each back, and the unlisted words 0x011C8 and
+0x011FC of the tau range must return PSLVERR. The values are then 300 and 64. In
+STARTING, RUNNING and STOPPING, writes of 5, 2047, 0 (one byte) and 7 to the
+threshold and of 1, 0, 255 (one byte) and 9 to the fraction must return PSLVERR
+and read back unchanged. Four cases in RUNNING and the same four in IDLE after
+the next physics copy show that the active values did not change either. A
+total of 350 must seed and one of 280 must not, and with a cluster of 600 a
+ring of 300 must be isolated and one of 301 not. Each refused value would fail
+at least one of them.
+
+``top-tau_burst`` drives the burst pattern of finding T1 (Dubreka-CJT Design
+Review, section 1) at the default build. After the start of a run, accepts arrive in eight
+consecutive crossings starting at crossings 128k for k = 0 to 7, and none after
+them until crossing 2,560, with L1_LATENCY 16, windows of PRE 1 and POST 1 (70
+words per event) and the sink ready in a random half of the cycles. The
+testbench requires 64 events for the 64 accepts, ``busy_o`` low throughout and
+RO_LOST 0, reads RO_STATUS throughout against its occupancy count as the soaks
+do (section 7), and reports the peak occupancy and the longest time from the
+first accept of a burst to the last word of its eighth event. The reference
+model compares every event and record.
+
+The tau tests were run with ``SEED=1`` on the branch that adds the tau finder,
+with the results below.
+
+.. table:: Results of the tau finder tests (SEED=1)
+
+   ===========================  ======  =====================================================
+   Make target                  Result  Finding
+   ===========================  ======  =====================================================
+   ``top-tau_plateau_small``    pass    Every case met
+   ``top-tau_halo_small``       pass    Every case met
+   ``top-tau_sat_small``        pass    Every case met, each sat case read out in crossing t
+   ``top-tau_iso_small``        pass    Every case met
+   ``top-tau_eg_tile_small``    pass    Every case met
+   ``top-tau_full_small``       pass    Every case met
+   ``top-tau_thresholds_small`` pass    Every case met
+   ``top-tau_registers_small``  pass    Every refused write returned PSLVERR, every case met
+   ===========================  ======  =====================================================
+
+10. Results
+===========
 
 The figures below were measured in one run of ``.ci/run`` on a clean clone of
 commit e58c62c with ``SEED=1``, with the make target named in the first column.
@@ -941,7 +1146,7 @@ commit e58c62c with ``SEED=1``, with the make target named in the first column.
 The results of the three timing tests are given in section 6, and those of
 ``top-relock_lower`` in the Dubreka-CJT Top-Level Testbench, section 6.
 
-10. Open Items
+11. Open Items
 ==============
 
 The line coverage of ``dbk_esums`` is 76.9 %, because the carry-save function
