@@ -17,13 +17,13 @@ module dbk_cov_tau
     input row_group_t               rows_i,
 
     // Output lanes and readout port
-    input logic                                   out_valid_i,
-    input logic                                   out_first_i,
-    input logic       [NUM_OUT_LANES-1:0][63:0] out_data_i,
-    input logic                                   ro_tvalid_i,
-    input logic                                   ro_tready_i,
-    input logic       [               63:0]       ro_tdata_i,
-    input logic                                   ro_tlast_i,
+    input logic                           out_valid_i,
+    input logic                           out_first_i,
+    input logic [NUM_OUT_LANES-1:0][63:0] out_data_i,
+    input logic                           ro_tvalid_i,
+    input logic                           ro_tready_i,
+    input logic [             63:0]       ro_tdata_i,
+    input logic                           ro_tlast_i,
 
     // APB4 port, for the written tau registers
     input logic        pclk_i,
@@ -178,10 +178,12 @@ module dbk_cov_tau
 
   // Equal total at a neighbour later in raster order
   function automatic logic has_tie(input int eta, input int phi);
-    int value;
-    value = total_at(eta, phi);
-    return value == total_at(eta, phi + 1) || value == total_at(eta + 1, phi - 1) ||
-        value == total_at(eta + 1, phi) || value == total_at(eta + 1, phi + 1);
+    logic tie;
+    tie = total_at(eta, phi) == total_at(eta, phi + 1);
+    for (int col = phi - 1; col <= phi + 1; col++) begin
+      if (total_at(eta, phi) == total_at(eta + 1, col)) tie = 1'b1;
+    end
+    return tie;
   endfunction
 
   typedef struct packed {
@@ -200,15 +202,16 @@ module dbk_cov_tau
     int         seeds;
     int         margin;
     int         ring;
+    logic       maximum;
     hits  = '0;
     seeds = 0;
     for (int eta = HALO; eta < ETA - HALO; eta++) begin
       for (int phi = HALO; phi < PHI - HALO; phi++) begin
-        if (total_at(eta, phi) == TOTAL_SAT && local_max(eta, phi) &&
-            int'(threshold_q) == THRESHOLD_MAX) begin
+        maximum = local_max(eta, phi);
+        if (maximum && total_q[eta][phi] == TOTAL_SAT && int'(threshold_q) == THRESHOLD_MAX) begin
           hits.threshold_max = 1'b1;
         end
-        if (!above_threshold(eta, phi) || !local_max(eta, phi)) continue;
+        if (!maximum || !above_threshold(eta, phi)) continue;
         seeds++;
         ring   = box(eta, phi, 2) - box(eta, phi, 1);
         margin = ISO_SCALE * ring - int'(fraction_q) * cluster_of(eta, phi);
@@ -344,11 +347,12 @@ module dbk_cov_tau
   } frame_hits_t;
 
   function automatic frame_hits_t frame_scan();
-    frame_hits_t hits;
-    obj_t        tau;
-    obj_t        other;
-    logic        other_sat;
-    int          valid;
+    frame_hits_t        hits;
+    obj_t               tau;
+    obj_t               other;
+    logic               other_sat;
+    logic        [31:0] flags;
+    int                 valid;
     hits      = '0;
     other_sat = 1'b0;
     valid     = 0;
@@ -374,8 +378,8 @@ module dbk_cov_tau
       end
     end
     hits.list_full = valid == NUM_OBJECTS;
-    hits.sat_only = hits.sat && frame_q[0][0][OUT_HDR_SAT_BIT] && !other_sat &&
-        slot(FLAG_SLOT)[3:0] == '0;
+    flags = slot(FLAG_SLOT);
+    hits.sat_only = hits.sat && frame_q[0][0][OUT_HDR_SAT_BIT] && !other_sat && flags[3:0] == '0;
     return hits;
   endfunction
 

@@ -22,17 +22,17 @@ endfunction
 task automatic run_tau_test(string name, output bit found);
   found = 1;
   case (name)
-    "tau_plateau_small":    test_tau_cases(TAU_SET_PLATEAU);
-    "tau_halo_small":       test_tau_cases(TAU_SET_HALO);
-    "tau_sat_small":        test_tau_cases(TAU_SET_SAT);
-    "tau_iso_small":        test_tau_cases(TAU_SET_ISO);
-    "tau_eg_tile_small":    test_tau_cases(TAU_SET_EG_TILE);
-    "tau_cases":            test_tau_cases(TAU_SET_ALL);
+    "tau_plateau_small":          test_tau_cases(TAU_SET_PLATEAU);
+    "tau_halo_small":             test_tau_cases(TAU_SET_HALO);
+    "tau_sat_small":              test_tau_cases(TAU_SET_SAT);
+    "tau_iso_small":              test_tau_cases(TAU_SET_ISO);
+    "tau_eg_tile_small":          test_tau_cases(TAU_SET_EG_TILE);
+    "tau_cases":                  test_tau_cases(TAU_SET_ALL);
     "tau_full", "tau_full_small": test_tau_full();
-    "tau_thresholds_small": test_tau_thresholds();
-    "tau_registers_small":  test_tau_registers();
-    "tau_burst":            test_tau_burst();
-    default:                found = 0;
+    "tau_thresholds_small":       test_tau_thresholds();
+    "tau_registers_small":        test_tau_registers();
+    "tau_burst":                  test_tau_burst();
+    default:                      found = 0;
   endcase
 endtask
 
@@ -178,8 +178,8 @@ function automatic void tau_check_event();
       end
       if (!found) fail($sformatf("tau watch: no saturated tau in the record of sequence %0d", row));
       if (tau_sat_only[index] && flags != 64'(1) << REC_FLAG_TAU_SAT_BIT) begin
-        fail($sformatf("tau watch: word 19 of sequence %0d is %016x, only bit 6 expected", row,
-                       flags));
+        fail($sformatf(
+             "tau watch: word 19 of sequence %0d is %016x, only bit 6 expected", row, flags));
       end
       tau_sat_events[index]++;
     end
@@ -268,7 +268,9 @@ task automatic tau_plateau_cases();
 
   corner_clear();
   for (int row = 0; row < 3; row++) begin
-    for (int column = 3; column < 6; column++) tau_tower(row, column, 40 * column, 300 - 40 * column);
+    for (int column = 3; column < 6; column++) begin
+      tau_tower(row, column, 40 * column, 300 - 40 * column);
+    end
   end
   tau_hold("tau_plateau_3x3", "one_tau");
 
@@ -670,8 +672,8 @@ task automatic test_tau_burst();
 
   // Each burst must be read out before the next one starts
   longest = 0;
-  for (int burst = 0; burst < TAU_BURSTS && soak_end_cycles.size() >= TAU_BURST_ACCEPTS * (burst + 1);
-       burst++) begin
+  for (int burst = 0; burst < TAU_BURSTS; burst++) begin
+    if (soak_end_cycles.size() < TAU_BURST_ACCEPTS * (burst + 1)) break;
     first_cycle = soak_accept_cycles[TAU_BURST_ACCEPTS*burst];
     last_end    = soak_end_cycles[TAU_BURST_ACCEPTS*(burst+1)-1];
     if (last_end - first_cycle > longest) longest = last_end - first_cycle;
