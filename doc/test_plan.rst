@@ -1109,8 +1109,8 @@ do (section 7), and reports the peak occupancy and the longest time from the
 first accept of a burst to the last word of its eighth event. The reference
 model compares every event and record.
 
-The tau tests were run with ``SEED=1`` on the branch that adds the tau finder,
-with the results below.
+The tau tests were run with ``SEED=1`` on the design and reference model of
+commit 899e87b, with the results below.
 
 .. table:: Results of the tau finder tests (SEED=1)
 
@@ -1125,7 +1125,21 @@ with the results below.
    ``top-tau_full_small``       pass    Every case met
    ``top-tau_thresholds_small`` pass    Every case met
    ``top-tau_registers_small``  pass    Every refused write returned PSLVERR, every case met
+   ``top-tau_cases``            pass    Every case met, latency 32 cycles
+   ``top-tau_full``             pass    Every case met, 128 candidates in each array
+   ``top-tau_burst``            pass    64 accepts and 64 events (192 records compared),
+                                        ``busy_o`` never asserted, RO_LOST 0, peak occupancy
+                                        8 slots (testbench count and 469 RO_STATUS reads),
+                                        sink ready in 50.4 % of the cycles. A burst took
+                                        1,028 to 1,162 cycles from its first accept to the
+                                        last word of its eighth event, against 1,152 cycles
+                                        between bursts, so the third burst still held one
+                                        event for 10 cycles after the fourth began
    ===========================  ======  =====================================================
+
+The eight small-build tests take under a second of simulation each, and the
+three default-build tests 10 s (``top-tau_full``), 12 s (``top-tau_cases``) and
+33 s (``top-tau_burst``) with their model checks.
 
 10. Results
 ===========
