@@ -3,7 +3,7 @@
 # ============================================================================
 
 from bisect import bisect_right
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -49,7 +49,7 @@ class DirectedCase:
     rule: str
     towers: dict
     line: int
-    parameters: dict
+    parameters: dict = field(default_factory=dict)
 
 
 def read_cases(path, build):
