@@ -293,18 +293,43 @@ def relocate(args):
 # ----------------------------------------------------------------------------
 # draw
 # ----------------------------------------------------------------------------
+HUNK = re.compile(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@")
+
+
+def changed_lines(base):
+    """Lines of the tree that were added or changed since the base commit."""
+    result = subprocess.run(["git", "-C", str(ROOT), "diff", "--unified=0", "--no-color",
+                             "--no-renames", base, "--", "rtl"],
+                            capture_output=True, text=True, check=True)
+    lines = set()
+    path = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+            continue
+        match = HUNK.match(text)
+        if match and path:
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            lines.update((path, str(number)) for number in range(first, first + count))
+    return lines
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    changed = changed_lines(args.lines_from_diff) if args.lines_from_diff else None
     units = args.units or list(UNITS)
     pool = {"control": [], "data": []}
     for unit in units:
         for path, number, line, kind in candidate_lines(unit):
+            if changed is not None and (path, str(number)) not in changed:
+                continue
             if (path, str(number)) not in taken:
                 pool[kind].append((unit, path, number, line, kind))
     wanted = args.count
-    picked = (shuf(pool["control"], wanted // 2, "control")
-              + shuf(pool["data"], wanted - wanted // 2, "data"))
+    control = wanted // 2 if args.control is None else min(args.control, wanted)
+    picked = (shuf(pool["control"], control, "control")
+              + shuf(pool["data"], wanted - control, "data"))
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for unit, path, number, line, kind in picked:
         new = mutate(line, next_id % len(OPERATORS))
@@ -865,6 +890,11 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=TOTAL)
+    draw_parser.add_argument("--lines-from-diff", metavar="BASE",
+                             help="draw only over the lines of rtl added or changed "
+                                  "since commit BASE")
+    draw_parser.add_argument("--control", type=int, metavar="N",
+                             help="lines of control logic among the count (half by default)")
     draw_parser.add_argument("units", nargs="*")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int,
