@@ -96,6 +96,16 @@ PROOFS = {
                {"name": "jet_default", "defines": [], "manual": True,
                 "parameters": {"BATCH": "dbk_pkg::JET_BATCH"}},
            ]},
+    # Tau layer only, where the hadronic fraction is read by nothing
+    "85": {"top": "dbk_egamma", "files": ["rtl/egamma/egamma.f"], "defines": SMALL,
+           "parameters": {"LAYER": "dbk_egamma_pkg::EG_LAYER_TOTAL"}, "wrapper": "strict.sv"},
+    "87": {"top": "dbk_out_fmt", "files": ["rtl/out_fmt/out_fmt.f"], "defines": SMALL,
+           "wrapper": "strict.sv"},
+    "88": {"top": "dbk_out_fmt", "files": ["rtl/out_fmt/out_fmt.f"], "defines": SMALL,
+           "wrapper": "strict.sv"},
+    # The APB half passes word addresses only
+    "93": {"top": "dbk_reg_master", "files": ["rtl/ctrl/ctrl.f"], "defines": [],
+           "wrapper": "reg_master_aligned.sv"},
     # The copies differ by a rotation of the frame slots, so a miter of its own
     # relates them instead of matching registers
     "5": {"miter": "lane_rx_rotation.sv", "module": "dbk_lane_rx",
