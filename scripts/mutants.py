@@ -102,7 +102,7 @@ PROOFS = {
     "87": {"top": "dbk_out_fmt", "files": ["rtl/out_fmt/out_fmt.f"], "defines": SMALL,
            "wrapper": "strict.sv"},
     "88": {"top": "dbk_out_fmt", "files": ["rtl/out_fmt/out_fmt.f"], "defines": SMALL,
-           "wrapper": "strict.sv"},
+           "wrapper": "out_fmt_flags.sv"},
     # The APB half passes word addresses only
     "93": {"top": "dbk_reg_master", "files": ["rtl/ctrl/ctrl.f"], "defines": [],
            "wrapper": "reg_master_aligned.sv"},
