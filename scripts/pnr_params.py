@@ -15,9 +15,16 @@ OUTPUT = ROOT / "build" / "elab"
 
 # Instance of each laid-out block in dbk_top. A block that the configuration
 # gives parameters to must be listed here, or the check fails.
+# The tau blocks take their layer from the tau finder, which passes it down.
 INSTANCES = {
     "dbk_out_fmt":    "dbk_top.u_out_fmt",
     "dbk_sorter_jet": "dbk_top.u_jet_sorter",
+    "dbk_tau_row":    "dbk_top.u_tau",
+    "dbk_tau_window": "dbk_top.u_tau",
+    "dbk_tau_maxima": "dbk_top.u_tau",
+    "dbk_tau_sums":   "dbk_top.u_tau",
+    "dbk_tau_tile":   "dbk_top.u_tau",
+    "dbk_tau_cut":    "dbk_top.u_tau",
 }
 
 
@@ -56,7 +63,8 @@ def elaborated_parameters(build, blocks):
         cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
     OUTPUT.mkdir(parents=True, exist_ok=True)
     dump = OUTPUT / f"{build}.pnr_params.json"
-    scopes = [word for block in blocks for word in ("--ast-json-scope", INSTANCES[block])]
+    scopes = [word for path in sorted({INSTANCES[block] for block in blocks})
+              for word in ("--ast-json-scope", path)]
     result = subprocess.run(
         ["slang", "--quiet", *defines, "-f", "rtl/dbk_top.f", "--top", "dbk_top",
          "--ast-json", str(dump), *scopes],
@@ -65,13 +73,18 @@ def elaborated_parameters(build, blocks):
         lines = (result.stdout + result.stderr).strip().splitlines()
         raise RuntimeError("slang failed\n" + "\n".join(lines[-20:]))
 
-    # slang writes the scopes as a list without its brackets
+    # slang writes the scopes as a list without its brackets. An enumerated
+    # value is also known by the name of the constant it was given.
     values = {}
     for scope in json.loads("[" + dump.read_text() + "]"):
         path = "dbk_top." + scope.get("name", "")
         members = scope.get("body", {}).get("members", [])
-        values[path] = {member["name"]: member.get("value", "")
-                        for member in members if member.get("kind") == "Parameter"}
+        values[path] = {}
+        for member in members:
+            if member.get("kind") != "Parameter":
+                continue
+            symbol = member.get("initializer", {}).get("symbol", "").split()
+            values[path][member["name"]] = {member.get("value", ""), *symbol[-1:]}
     return values
 
 
@@ -100,9 +113,9 @@ def main():
             if name not in found:
                 print(f"pnr params {build}: {INSTANCES[block]} has no parameter {name}")
                 status = 1
-            elif found[name] != value:
+            elif value not in found[name] and value.split("::")[-1] not in found[name]:
                 print(f"pnr params {build}: {block} {name} is {value} in {CONFIG.name}, "
-                      f"but {INSTANCES[block]} elaborates to {found[name]}")
+                      f"but {INSTANCES[block]} elaborates to {' or '.join(sorted(found[name]))}")
                 status = 1
             else:
                 checked.append(f"{block} {name} {value}")
