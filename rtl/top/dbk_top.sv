@@ -52,13 +52,11 @@ module dbk_top
   // Fixed formatter start, cycles after group 0 of the row-group stream
   // --------------------------------------------------------------------------
   // The formatter must hold every result of a crossing FMT_RESULT_LEAD cycles
-  // before it sends word 0.
+  // before it sends word 0. The tau finder and its sorter are the cluster
+  // pipeline at another layer, so the tau list shares EG_LIST_DELAY.
   // verilog_format: off
   localparam int FMT_RESULT_LEAD = 3;
   localparam int EG_LIST_DELAY   = dbk_egamma_pkg::EG_LAST_BATCH_DELAY
-                                   + dbk_sorter_pkg::sorter_latency(EG_BATCH, CORE_GROUPS,
-                                                                    NUM_OBJECTS);
-  localparam int TAU_LIST_DELAY  = dbk_egamma_pkg::EG_LAST_BATCH_DELAY
                                    + dbk_sorter_pkg::sorter_latency(EG_BATCH, CORE_GROUPS,
                                                                     NUM_OBJECTS);
   localparam int JET_LIST_DELAY  = dbk_jet_pkg::JET_LAST_BATCH_DELAY
@@ -67,14 +65,6 @@ module dbk_top
   localparam int OUT_START_DELAY = FMT_RESULT_LEAD + dbk_sorter_pkg::max_int(
       dbk_sorter_pkg::max_int(EG_LIST_DELAY, JET_LIST_DELAY), dbk_esums_pkg::ESUMS_DONE_DELAY);
   // verilog_format: on
-
-  // The tau list is left out of OUT_START_DELAY, so it must be ready exactly
-  // when the cluster list is, at every build.
-  if (TAU_LIST_DELAY != EG_LIST_DELAY) begin : g_tau_timing
-    $error(
-        "tau list delay %0d differs from the cluster list delay %0d", TAU_LIST_DELAY, EG_LIST_DELAY
-    );
-  end
 
   // --------------------------------------------------------------------------
   // Core reset
