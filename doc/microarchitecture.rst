@@ -219,7 +219,8 @@ leaves at T0+32, 13 cycles inside the 45 cycles that the specification allows.
 
 The cycles were read from the top-level simulation (make top-smoke) before
 the tau finder was added, and the sorter rows follow from the sorter latency of
-section 7.3. The tau rows equal the cluster rows, because assertions in
+section 7.3. With the taus in, make top-smoke again measures the first output
+word at T0+32. The tau rows equal the cluster rows, because assertions in
 ``dbk_top`` require the tau batches and the tau list to be valid in exactly the
 cycles of the cluster ones. ``dbk_top`` derives OUT_START_DELAY from constants
 that each unit package defines in cycles after ``rows_first``, and from the
@@ -239,9 +240,11 @@ The formatter must hold every result three cycles before word 0 (section 5), so
 OUT_START_DELAY is the latest result plus 3. The latest result is the cluster
 list in the default build and the sums in the small build, which gives 27
 cycles after ``rows_first`` in the default build and 17 in the small build.
-The tau list is not a term of OUT_START_DELAY. Its delay is computed like that
-of the cluster list, and the build stops at elaboration when the two differ, so
-the taus leave the latency unchanged at every build.
+The tau finder and its sorter are the cluster pipeline at the other layer, so
+the tau list shares the delay of the cluster list and adds no term to
+OUT_START_DELAY. The assertions in ``dbk_top`` that hold the tau batches and
+list to the cluster cycles are checked in every top-level test, so the latency
+is the same with the taus at every build.
 
 ``dbk_esums`` sums the towers of a core row group in ESUMS_ROW_STAGES register
 stages and the jet batches in ESUMS_HT_STAGES stages, both in
