@@ -18,9 +18,11 @@ TIMED       := /usr/bin/time -v -o
 # ----------------------------------------------------------------------------
 SYN_UNITS := u_tower_cal:dbk_tower_cal   \
              u_egamma:dbk_egamma         \
+             u_tau:dbk_egamma            \
              u_jet:dbk_jet               \
              u_link_rx:dbk_link_rx       \
              u_eg_sorter:dbk_sorter      \
+             u_tau_sorter:dbk_sorter     \
              u_jet_sorter:dbk_sorter     \
              u_esums:dbk_esums           \
              u_tower_stream:dbk_tower_stream \
