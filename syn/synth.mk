@@ -116,8 +116,8 @@ $(eval $(call syn_whole,synth-small,small))
 # ----------------------------------------------------------------------------
 # One unit, timed alone with the port budgets of the constraint file
 # ----------------------------------------------------------------------------
-# UNIT names an instance (u_jet_sorter) or a module, and a module with two
-# instances (dbk_sorter) gives both.
+# UNIT names an instance (u_jet_sorter) or a module, and a module with more
+# than one instance (dbk_sorter) gives each of them.
 UNIT_INSTS = $(if $(filter u_%,$(UNIT)),$(UNIT),\
                $(foreach u,$(filter %:$(UNIT),$(SYN_UNITS)),$(word 1,$(subst :, ,$(u)))))
 UNIT_DIR   = $(SYN_DIR)/$(SYN_CONFIG)
