@@ -1137,8 +1137,10 @@ commit 899e87b, with the results below.
                                         event for 10 cycles after the fourth began
    ===========================  ======  =====================================================
 
-The eight small-build tests take under a second of simulation each, and the
-three default-build tests 10 s (``top-tau_full``), 12 s (``top-tau_cases``) and
+The eight small-build tests also pass at ``SEED=2`` and ``SEED=3``, and the
+three default-build tests at ``SEED=2``, where the longest burst took 1,161
+cycles. The eight small-build tests take under a second of simulation each, and
+the three default-build tests 10 s (``top-tau_full``), 12 s (``top-tau_cases``) and
 33 s (``top-tau_burst``) with their model checks.
 
 10. Results
