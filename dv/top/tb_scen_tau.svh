@@ -2,6 +2,34 @@
 // tb_scen_tau.svh : tau finder scenarios
 // ============================================================================
 
+// ----------------------------------------------------------------------------
+// Figures of the specification
+// ----------------------------------------------------------------------------
+localparam int TAU_THRESHOLD_MAX = 2047;
+localparam int TAU_FRACTION_MAX = 255;
+localparam int TAU_TOTAL_SAT = 2046;
+localparam int TAU_HOLD = 4;
+localparam int TAU_ORBIT = 64;
+localparam int TAU_OBJ_SAT_BIT = 25;
+localparam int TAU_OBJ_VALID_BIT = 27;
+
+typedef enum int {
+  TAU_SET_PLATEAU = 1,
+  TAU_SET_HALO    = 2,
+  TAU_SET_SAT     = 4,
+  TAU_SET_ISO     = 8,
+  TAU_SET_EG_TILE = 16,
+  TAU_SET_ALL     = 31
+} tau_set_e;
+
+// Settings of every case run
+localparam int TAU_CASE_ISO_FRACTION = 40;
+localparam int TAU_CASE_HAD_FRACTION = 255;
+localparam int TAU_CASE_JET_THRESHOLD = 32'h7FFF;
+
+// ----------------------------------------------------------------------------
+// Tests of this file
+// ----------------------------------------------------------------------------
 function automatic bit tau_test_cycles(string name, output longint cycles);
   case (name)
     "tau_plateau_small", "tau_halo_small", "tau_sat_small", "tau_iso_small",
@@ -35,34 +63,6 @@ task automatic run_tau_test(string name, output bit found);
     default:                      found = 0;
   endcase
 endtask
-
-// ----------------------------------------------------------------------------
-// Figures of the specification
-// ----------------------------------------------------------------------------
-localparam int TAU_FIRST_SLOT = 37;
-localparam int TAU_ISO_SHIFT = 128;
-localparam int TAU_THRESHOLD_MAX = 2047;
-localparam int TAU_FRACTION_MAX = 255;
-localparam int TAU_TOTAL_SAT = 2046;
-localparam int TAU_HOLD = 4;
-localparam int TAU_ORBIT = 64;
-localparam int TAU_OBJ_SAT_BIT = 25;
-localparam int TAU_OBJ_ISO_BIT = 26;
-localparam int TAU_OBJ_VALID_BIT = 27;
-
-typedef enum int {
-  TAU_SET_PLATEAU = 1,
-  TAU_SET_HALO    = 2,
-  TAU_SET_SAT     = 4,
-  TAU_SET_ISO     = 8,
-  TAU_SET_EG_TILE = 16,
-  TAU_SET_ALL     = 31
-} tau_set_e;
-
-// Settings of every case run
-localparam int TAU_CASE_ISO_FRACTION = 40;
-localparam int TAU_CASE_HAD_FRACTION = 255;
-localparam int TAU_CASE_JET_THRESHOLD = 32'h7FFF;
 
 // ----------------------------------------------------------------------------
 // Patterns in core coordinates
