@@ -18,7 +18,9 @@ table on gated clocks, of the carry-save energy sums, of the common FIFO and of
 the unit timing constants of the top level, which found no other fault. Rows
 D1 to D5 were found by a later review of the RTL against the specification,
 with probes, row D6 by a top-level test of ALIGN_LATENCY copies written from the
-specification, and row V3 by a deeper bound of the bridge proof. The table gives
+specification, and row V3 by a deeper bound of the bridge proof. Rows T1 and T2
+come from a review of the tau finder before its design, across ordinary
+operation, limits, mode changes and the budgets. The table gives
 the severity of each finding, the fix now in the design or the reason for none,
 and the make target that covers it. Every finding has a covering test or run.
 
@@ -161,3 +163,13 @@ and the make target that covers it. Every finding has a covering test or run.
      - A core reset that asserts just after the acknowledge of a served read has crossed to the APB half clears the read data and error of the core half before the APB half samples them, so the read ends with PREADY, no PSLVERR and PRDATA 0.
      - The response data and error registers are left out of the core reset. Every access writes both before its acknowledge flips, so an old value is never taken.
      - make formal (bridge, bounded at 43 steps)
+   * - T1
+     - High
+     - With a 28-word record for every crossing of the window, a three-crossing event is 86 words and takes about 176 cycles at a sink ready half the cycles. Eight accepts in consecutive crossings at crossings 128k (k = 0 to 7), then none until crossing 2,560, keep to the accept rules, yet each burst leaves about 1.45 more events queued than the one before. Busy asserts in the fifth burst and an accept is lost in the eighth.
+     - The tau words are sent only with the record of the triggered crossing (70 words at three crossings), and the serializer sends segments and events with no idle cycle between them, so eight events take about 1,120 of the 1,152 cycles of 128 crossings.
+     - top-tau_burst (that pattern at the default build), unit-readout (back-to-back rate at every window), top-readout, top-soak_dense, make top-soak
+   * - T2
+     - Low
+     - The plan gave the tau finder and its sorter as 15 % of the default build, but the e/gamma finder and the cluster sorter were already 19.7 % of it, and the hadronic sums and veto are at most 12 % of the finder.
+     - Estimate restated as about 0.45 million cells (18 to 20 %) and 68 macros.
+     - make synth (437,079 more cells than before the taus, 2,842,410 in all, and 68 macros, at commit b7e1435)
