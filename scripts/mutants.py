@@ -673,17 +673,6 @@ def sim_failure(text, work):
     return None
 
 
-def model_failure(text):
-    """First failure or mismatch reported by the reference model checker."""
-    lines = text.splitlines()
-    for index, line in enumerate(lines):
-        if line.startswith("FAILURE "):
-            return f"reference model: {shorten(line.removeprefix('FAILURE'))}"
-        if line.startswith("mismatches ") and index + 1 < len(lines):
-            return f"reference model: {shorten(lines[index + 1])}"
-    return None
-
-
 def sby_failure(folder):
     """First failed property of an sby run, or None."""
     log = folder / "logfile.txt"
@@ -708,7 +697,7 @@ def sby_failure(folder):
     return None
 
 
-def killing_check(row, verdict, work, output=""):
+def killing_check(row, verdict, work):
     """What stopped the row, for the results file."""
     test = row["test"]
     if verdict == "proved equivalent":
@@ -723,8 +712,6 @@ def killing_check(row, verdict, work, output=""):
     kind, _, name = test.partition("-")
     log = work / "build" / kind / name / "sim.log"
     found = sim_failure(log.read_text(errors="replace"), work) if log.exists() else None
-    if found is None and kind == "top":
-        found = model_failure(output)
     if found is None:
         where = log.relative_to(ROOT) if log.exists() else f"{log.name} of {test} (missing)"
         return f"no recognizable failing check in {where}"
@@ -760,7 +747,7 @@ def run_one(row, asserts=True):
     output = result.stdout + result.stderr
     (work / "build" / "mutant_test.log").write_text(output)
     verdict = "killed" if result.returncode != 0 else "survived"
-    return row, verdict, message, killing_check(row, verdict, work, output)
+    return row, verdict, message, killing_check(row, verdict, work)
 
 
 def known_survivors():
