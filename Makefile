@@ -31,6 +31,41 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 MODEL_JOBS ?= 1
 RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# ----------------------------------------------------------------------------
+# Memory budget of the heavy jobs
+# ----------------------------------------------------------------------------
+# Model builds, proofs, elaborations and mutant checks start only when their
+# share fits into MEMORY_BUDGET gigabytes (10 unless set) beside the shares of
+# the running jobs. Every make of one build folder, and the mutant copies made
+# from it, keep one ledger, so make test, make formal and make mutants are
+# bounded together when CI runs them side by side. A share is the largest
+# resident memory measured for its job, with a fifth added for growth of the
+# design. The figures and their measurement are given beside each job.
+export MEMORY_POOL ?= $(abspath $(BUILD))/memory
+BUDGET             := $(PYTHON) scripts/memory_budget.py
+
+# Shares in GB of the model builds. The peaks of a make test with JOBS=8 and
+# an empty compiler cache were 4.6 (unit egamma), 4.5 (tower_cal), 3.2
+# (egamma_e8p12), 2.7 (egamma_e12p8), 2.6 (sorter), 2.4 (esums), 2.3
+# (egamma_small) and at most 1.6 for every other unit model. The mutant
+# copies build their unit models without coverage and take the same shares,
+# but link_rx then peaked at 2.0 GB.
+MEMORY_MODEL             := 2
+MEMORY_unit/egamma       := 5.6
+MEMORY_unit/tower_cal    := 5.5
+MEMORY_unit/egamma_e8p12 := 3.9
+MEMORY_unit/egamma_e12p8 := 3.3
+MEMORY_unit/sorter       := 3.2
+MEMORY_unit/esums        := 3
+MEMORY_unit/egamma_small := 2.8
+MEMORY_unit/link_rx      := 2.5
+model_memory = $(or $(MEMORY_$(1)),$(MEMORY_MODEL))
+
+# One lint job (Verilator of a whole build) peaked at 0.5 GB and one elab job
+# (Yosys of the default build) at 1.6 GB
+MEMORY_LINT := $(shell awk 'BEGIN { print 0.6 * $(JOBS) }')
+MEMORY_ELAB := 2
+
 # The models and the mutant copies compile many identical C++ files (the
 # Verilator runtime, unchanged modules), so ccache is used where it is installed
 ifeq ($(origin OBJCACHE),undefined)
@@ -70,7 +105,8 @@ unit_opt = $(if $(filter $(1),$(UNIT_OPTIMIZED)),,-MAKEFLAGS OPT_FAST=-O0 -MAKEF
 
 $(BUILD)/unit/%/Vtb: dv/unit/%/tb.f $(UNIT_SOURCES) $(RTL_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D) && rm -f $@
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(call unit_opt,$*) -j $(MODEL_JOBS) -f $(COMMON_F) -f $< \
+	$(BUDGET) $(call model_memory,unit/$*) \
+	  $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(call unit_opt,$*) -j $(MODEL_JOBS) -f $(COMMON_F) -f $< \
 	  --top-module tb_$* -Mdir $(@D) -o Vtb > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
@@ -130,11 +166,12 @@ list-models:
 	@echo $(sort $(foreach target,$(TARGETS),$(MODEL_$(target))))
 
 lint:
-	bash scripts/lint.sh
+	$(BUDGET) $(MEMORY_LINT) bash scripts/lint.sh
 
 # Default, small and every swept build, side by side
 elab:
-	printf '%s\n' default small $(SWEEP_BUILDS) | xargs -P $(JOBS) -I{} bash scripts/elab.sh {}
+	printf '%s\n' default small $(SWEEP_BUILDS) \
+	  | xargs -P $(JOBS) -I{} $(BUDGET) $(MEMORY_ELAB) bash scripts/elab.sh {}
 
 # CI runs the drawn rows, and mutants-all adds the rows placed by hand
 mutants:

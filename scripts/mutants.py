@@ -21,6 +21,8 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import memory_budget
+
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 JOINED = ROOT / "dv" / "mutants" / "joined.txt"
@@ -32,6 +34,10 @@ TOTAL = 30
 MAX_WAIVERS = 2
 SEED_TEXT = "dubreka-cjt mutant draw"
 COPY_ITEMS = ("rtl", "dv", "scripts", "Makefile")
+# Memory share in GB of one proof or property check. The largest proof, row
+# 31 with its default-build variants, peaked at 0.64 GB. The unit builds of
+# the copies take the shares that the Makefile gives them.
+MEMORY_PROOF = 0.8
 
 # ----------------------------------------------------------------------------
 # Units, their RTL folders and the test that must catch their faults
@@ -728,17 +734,21 @@ def run_one(row, asserts=True):
     if work is None:
         return row, message, "", "none"
     if test.startswith("prove-"):
-        verdict, _ = prove_row(row, work, manual=False)
+        with memory_budget.reserve(MEMORY_PROOF):
+            verdict, _ = prove_row(row, work, manual=False)
         return row, verdict, message, killing_check(row, verdict, work)
     if test.startswith("check-"):
-        verdict = run_check(test.removeprefix("check-"), work)
+        with memory_budget.reserve(MEMORY_PROOF):
+            verdict = run_check(test.removeprefix("check-"), work)
         outcome = {"pass": "survived", "fail": "killed"}.get(verdict, "check error")
         return row, outcome, message, killing_check(row, outcome, work)
     name = test.removeprefix("unit-")
     settings = ["JOBS=1", "COVERAGE=0"]
+
+    # The time limit of the build includes its wait for a memory share
     build = subprocess.run(
         ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb"] + settings,
-        capture_output=True, text=True, timeout=1800)
+        capture_output=True, text=True, timeout=3600)
     if build.returncode != 0:
         return row, "build error", message, "none"
     result = subprocess.run(
@@ -761,6 +771,8 @@ def known_survivors():
 
 
 def run(args):
+    # Every copy builds within the memory budget of this tree
+    os.environ.setdefault("MEMORY_POOL", str(ROOT / "build" / "memory"))
     rows = read_table()
     known = known_survivors()
     if not rows:

@@ -24,8 +24,9 @@ mkdir -p "$results"
 # ----------------------------------------------------------------------------
 # Models
 # ----------------------------------------------------------------------------
-# The default top model uses every job, so it builds alone. The other models
-# then take one job each, and no more than JOBS compilers run at any time.
+# The default top model uses up to eight jobs, so it builds alone. The other
+# models then take one job each, and no more than JOBS compilers run at any
+# time. Each build also waits for its memory share (see the Makefile).
 build_start=$(date +%s)
 models=$(make --no-print-directory -s list-models TARGETS="${targets[*]}")
 default_model=${build}/top/default/Vtb_top

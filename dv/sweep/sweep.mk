@@ -11,6 +11,10 @@ SWEEP_DIR    := $(BUILD)/sweep
 # and without coverage, which no report reads.
 SWEEP_OPT    := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
+# A swept model takes the common share of a model build. The largest, 12 x 24,
+# peaked at 1.6 GB.
+MEMORY_sweep := 2
+
 # The halo tower collector writes towers.log for +tower_log. Its cover
 # properties compile to nothing without --coverage-user.
 SWEEP_TB_FILES := dv/cov/dbk_cov_halo.sv dv/cov/dbk_cov_halo_bind.sv
@@ -57,7 +61,7 @@ $(addprefix sweep-elab-,$(SWEEP_BUILDS)): sweep-elab-%:
 $(SWEEP_DIR)/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	$(VERILATOR) $(SIM_FLAGS) $(SWEEP_OPT) -j $(MODEL_JOBS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) -f $(TOP_CHECK_F) \
+	$(BUDGET) $(call model_memory,sweep) $(VERILATOR) $(SIM_FLAGS) $(SWEEP_OPT) -j $(MODEL_JOBS) --timescale 1ps/1ps $(call sweep_defines,$*) -f $(TOP_F) -f $(TOP_TB_F) -f $(TOP_CHECK_F) \
 	  $(SWEEP_TB_FILES) --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "compile_seconds $$(( $$(date +%s) - start ))" > $(@D)/compile_time.txt

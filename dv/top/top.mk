@@ -75,7 +75,7 @@ TOP_CONFIG_spec_reset_core        := small
 TOP_CONFIG_spec_reset_access      := small
 TOP_CONFIG_spec_reset_apb         := small
 
-.PHONY: top-build $(TOP_TESTS)
+.PHONY: top-build print-top-memory $(TOP_TESTS)
 
 # Self-test of the reference model on generated logs
 model-selftest:
@@ -83,11 +83,20 @@ model-selftest:
 
 top-build: $(TOP_MODELS)
 
-# The default model is the longest build, so it gets every job and
-# scripts/run_tests.sh builds it before the others
+# The default model is the longest build, so it gets up to eight C++ jobs and
+# scripts/run_tests.sh builds it before the others. Its peak with eight jobs
+# was 5.3 GB, of which 0.7 GB were Verilator's, and the small model's 1.4 GB.
+TOP_MODEL_JOBS      := $(shell echo $$(( $(JOBS) < 8 ? $(JOBS) : 8 )))
+MEMORY_top/default  := 6.4
+
+# CI keeps this share of the memory budget free of its background steps
+print-top-memory:
+	@echo $(MEMORY_top/default)
+
 $(BUILD)/top/%/Vtb_top: $(TOP_SOURCES) $(MODEL_STAMP)
 	@mkdir -p $(@D) && rm -f $@
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -j $(if $(filter default,$*),$(JOBS),$(MODEL_JOBS)) \
+	$(BUDGET) $(call model_memory,top/$*) \
+	  $(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -j $(if $(filter default,$*),$(TOP_MODEL_JOBS),$(MODEL_JOBS)) \
 	  --timescale 1ps/1ps $(TOP_DEFINES_$*) -f $(TOP_F) -f $(TOP_TB_F) -f $(TOP_CHECK_F) \
 	  $(addprefix -f ,$(wildcard $(TOP_COV_F))) \
 	  --top-module tb_top -Mdir $(@D) -o Vtb_top > $(@D)/build.log 2>&1 \
