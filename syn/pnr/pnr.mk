@@ -41,7 +41,7 @@ $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS)): pnr-%:
 	    echo "pnr-$*: layout inputs differ from commit $$(git rev-parse --short HEAD):"; \
 	    echo "$$changed"; exit 1; \
 	  fi
-	$(PYTHON) syn/pnr/summary.py start $(PNR_DIR) $(PNR_BUILD) $*
+	$(PYTHON) syn/pnr/summary.py start $(PNR_DIR) $(PNR_BUILD) $* $(if $(PNR_KEEP),$(PNR_KEPT))
 	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DBK_BLOCK=$* DBK_BUILD=$(PNR_BUILD) \
 	  NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(PNR_DIR))/$* \
@@ -54,20 +54,25 @@ $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS)): pnr-%:
 # ----------------------------------------------------------------------------
 # A row stands for the tree when its layout passed and its fingerprint equals
 # the tree's, so make pnr lays out only the blocks whose inputs have changed
-# since their row was written.
+# since their row was written. The fingerprints of the tree are kept in a
+# file for the layouts and the closing check, which take them while the
+# layout inputs are unchanged.
+PNR_KEPT := --keep $(PNR_DIR)/fingerprints.json --inputs "$(PNR_INPUTS)"
+
 pnr:
 	status=0; \
 	blocks=$$($(PYTHON) syn/pnr/summary.py stale $(PNR_BUILD) $(PNR_RESULTS) $(PNR_BLOCKS) \
-	  --jobs $(JOBS)) || exit 1; \
+	  --jobs $(JOBS) $(PNR_KEPT)) || exit 1; \
 	for block in $$blocks; do \
-	  $(MAKE) --no-print-directory pnr-$$block || status=1; \
+	  $(MAKE) --no-print-directory pnr-$$block PNR_KEEP=1 || status=1; \
 	done; \
-	$(MAKE) --no-print-directory pnr-summary || status=1; \
+	$(MAKE) --no-print-directory pnr-summary PNR_KEEP=1 || status=1; \
 	exit $$status
 
 pnr-summary:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must name the OpenROAD flow folder))
-	$(PYTHON) syn/pnr/summary.py check $(PNR_BUILD) $(PNR_RESULTS) $(PNR_BLOCKS) --jobs $(JOBS)
+	$(PYTHON) syn/pnr/summary.py check $(PNR_BUILD) $(PNR_RESULTS) $(PNR_BLOCKS) --jobs $(JOBS) \
+	  $(if $(PNR_KEEP),$(PNR_KEPT))
 
 # ----------------------------------------------------------------------------
 # Gate-level checks

@@ -5,6 +5,7 @@
 
 import argparse
 import csv
+import hashlib
 import json
 import re
 import subprocess
@@ -160,11 +161,77 @@ def judge(rows, found, blocks):
 
 
 # ----------------------------------------------------------------------------
+# Fingerprints of the tree, kept for the steps of one make pnr
+# ----------------------------------------------------------------------------
+# make pnr fingerprints the tree once and keeps the result in a file, which
+# the layouts and the closing check read. The file is trusted only while the
+# layout inputs and the flow are byte for byte those it was made from.
+def inputs_key(tree, build, inputs):
+    digest = hashlib.sha256(build.encode() + b"\0")
+    digest.update(json.dumps(fingerprint.tool_versions(), sort_keys=True).encode())
+    for name in sorted(inputs):
+        path = tree / name
+        files = sorted(path.rglob("*")) if path.is_dir() else [path]
+        for file in files:
+            if file.is_file():
+                digest.update(str(file.relative_to(tree)).encode() + b"\0" + file.read_bytes())
+    return digest.hexdigest()
+
+
+def read_kept(path, key):
+    if not path.is_file():
+        return {}
+    kept = json.loads(path.read_text())
+    if kept.get("inputs") != key:
+        return {}
+    return {block: (value["fingerprint"], value["inputs"])
+            for block, value in kept["blocks"].items()}
+
+
+# A block that could not be fingerprinted is tried again by the next step
+def write_kept(path, key, found):
+    blocks = {block: {"fingerprint": result[0], "inputs": result[1]}
+              for block, result in found.items()
+              if not isinstance(result, fingerprint.FingerprintError)}
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(json.dumps({"inputs": key, "blocks": blocks}, indent=1) + "\n")
+
+
+def tree_fingerprints(blocks, build, jobs, keep=None, inputs=()):
+    """Fingerprint of each block, from the kept file where it still holds."""
+    tree = Path.cwd()
+    if not keep:
+        return fingerprint.fingerprints(tree, blocks, build, jobs)
+    if not inputs:
+        raise ReportError("a kept fingerprint file needs the layout inputs it stands for")
+    try:
+        key = inputs_key(tree, build, inputs)
+    except fingerprint.FingerprintError as error:
+        raise ReportError(str(error)) from None
+
+    keep = Path(keep)
+    kept = read_kept(keep, key)
+    found = {block: kept[block] for block in blocks if block in kept}
+    missing = [block for block in blocks if block not in found]
+    if missing:
+        found.update(fingerprint.fingerprints(tree, missing, build, jobs))
+        write_kept(keep, key, {**kept, **found})
+    return found
+
+
+def tree_verdicts(args):
+    """Rows of the results file and the verdict of each block on the tree."""
+    rows = read_rows(Path(args.results))
+    found = tree_fingerprints(args.blocks, args.build, args.jobs, args.keep, args.inputs.split())
+    return rows, judge(rows, found, args.blocks)
+
+
+# ----------------------------------------------------------------------------
 # Commands
 # ----------------------------------------------------------------------------
 def start(args):
-    tree = Path.cwd()
-    found = fingerprint.fingerprints(tree, [args.block], args.build, 1)[args.block]
+    found = tree_fingerprints([args.block], args.build, 1, args.keep,
+                              args.inputs.split())[args.block]
     if isinstance(found, fingerprint.FingerprintError):
         raise ReportError(str(found))
     commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], capture_output=True,
@@ -187,9 +254,7 @@ def record(args):
 
 
 def check(args):
-    rows = read_rows(Path(args.results))
-    found = fingerprint.fingerprints(Path.cwd(), args.blocks, args.build, args.jobs)
-    verdicts = judge(rows, found, args.blocks)
+    rows, verdicts = tree_verdicts(args)
 
     header = (f"{'Block':<24} {'Commit':<8} {'Fingerprint':<17} {'Cells':>7} {'DRC':>4} "
               f"{'Setup WC':>9} {'Hold WC':>8} {'Setup BC':>9} {'Hold BC':>8}  Result")
@@ -209,10 +274,13 @@ def check(args):
 
 
 def stale(args):
-    rows = read_rows(Path(args.results))
-    found = fingerprint.fingerprints(Path.cwd(), args.blocks, args.build, args.jobs)
-    verdicts = judge(rows, found, args.blocks)
+    _, verdicts = tree_verdicts(args)
     print(" ".join(block for block in args.blocks if verdicts[block] != "pass"))
+
+
+def keep_options(command):
+    command.add_argument("--keep", help="file of fingerprints kept across the steps of make pnr")
+    command.add_argument("--inputs", default="", help="layout inputs that the kept file stands for")
 
 
 def main():
@@ -223,6 +291,7 @@ def main():
     command.add_argument("pnr_dir")
     command.add_argument("build")
     command.add_argument("block")
+    keep_options(command)
     command.set_defaults(run=start)
 
     command = commands.add_parser("record", help="write the row of a finished run")
@@ -238,6 +307,7 @@ def main():
         command.add_argument("results")
         command.add_argument("blocks", nargs="+")
         command.add_argument("--jobs", type=int, default=4)
+        keep_options(command)
         command.set_defaults(run=action)
 
     args = parser.parse_args()
