@@ -47,18 +47,24 @@ BUDGET             := $(PYTHON) scripts/memory_budget.py
 # Shares in GB of the model builds. The peaks of a make test with JOBS=8 and
 # an empty compiler cache were 4.6 (unit egamma), 4.5 (tower_cal), 3.2
 # (egamma_e8p12), 2.7 (egamma_e12p8), 2.6 (sorter), 2.4 (esums), 2.3
-# (egamma_small) and at most 1.6 for every other unit model. The mutant
-# copies build their unit models without coverage and take the same shares,
-# but link_rx then peaked at 2.0 GB.
-MEMORY_MODEL             := 2
-MEMORY_unit/egamma       := 5.6
-MEMORY_unit/tower_cal    := 5.5
-MEMORY_unit/egamma_e8p12 := 3.9
-MEMORY_unit/egamma_e12p8 := 3.3
-MEMORY_unit/sorter       := 3.2
-MEMORY_unit/esums        := 3
-MEMORY_unit/egamma_small := 2.8
-MEMORY_unit/link_rx      := 2.5
+# (egamma_small), 1.6 (tower_cal_small, sorter_e12p20, link_rx), 1.4 (jet and
+# the small top model), 1.2 (sorter_e8p24) and at most 0.9 for every other
+# unit model. The mutant copies build their unit models without coverage and
+# take the same shares.
+MEMORY_MODEL                := 1.2
+MEMORY_unit/egamma          := 5.6
+MEMORY_unit/tower_cal       := 5.5
+MEMORY_unit/egamma_e8p12    := 3.9
+MEMORY_unit/egamma_e12p8    := 3.3
+MEMORY_unit/sorter          := 3.2
+MEMORY_unit/esums           := 3
+MEMORY_unit/egamma_small    := 2.8
+MEMORY_unit/tower_cal_small := 2
+MEMORY_unit/sorter_e12p20   := 2
+MEMORY_unit/link_rx         := 1.9
+MEMORY_unit/jet             := 1.7
+MEMORY_unit/sorter_e8p24    := 1.5
+MEMORY_top/small            := 1.7
 model_memory = $(or $(MEMORY_$(1)),$(MEMORY_MODEL))
 
 # One lint job (Verilator of a whole build) peaked at 0.5 GB and one elab job

@@ -11,8 +11,8 @@ SWEEP_DIR    := $(BUILD)/sweep
 # and without coverage, which no report reads.
 SWEEP_OPT    := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
-# A swept model takes the common share of a model build. The largest, 12 x 24,
-# peaked at 1.6 GB.
+# The share of a swept model covers the largest, 12 x 24, which peaked at
+# 1.6 GB
 MEMORY_sweep := 2
 
 # The halo tower collector writes towers.log for +tower_log. Its cover

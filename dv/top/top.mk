@@ -85,7 +85,7 @@ top-build: $(TOP_MODELS)
 
 # The default model is the longest build, so it gets up to eight C++ jobs and
 # scripts/run_tests.sh builds it before the others. Its peak with eight jobs
-# was 5.3 GB, of which 0.7 GB were Verilator's, and the small model's 1.4 GB.
+# was 5.3 GB, of which 0.7 GB were Verilator's.
 TOP_MODEL_JOBS      := $(shell echo $$(( $(JOBS) < 8 ? $(JOBS) : 8 )))
 MEMORY_top/default  := 6.4
 
