@@ -65,6 +65,16 @@ them first at low priority beside the others, and with fewer it runs them after
 `make coverage`, so that no more than `JOBS` heavy processes run at once. Their
 output always follows that of `make coverage`.
 
+Every heavy job (a model build, lint, an elab run, the proofs, the build or
+proof of a mutant) also waits until its memory share fits into a budget of
+10 GB (`MEMORY_BUDGET`) beside the shares of the jobs already running. A share
+is the peak measured for its job with at least a fifth added, and the Makefile
+gives each figure beside its job. The background steps of `.ci/run` hold at
+most the budget less the share of the default top model, so that this model
+never waits for them. Note that a share is a measured figure and not an enforced limit. A
+job that grows past its share is not stopped, so the shares must be measured
+again when the models grow.
+
 ## Measured results
 
 The figures below were measured at the default build (16 x 32 core, 9 x 9 jets,
