@@ -97,7 +97,7 @@ otherwise.
 | Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Six more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps, a spy triggered by a lane failure, lanes and corners). Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | e58c62c | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
 | Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.6% of branches; all 61 cover points of the test plan hit | e58c62c | `make coverage` |
 | Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, row 10 waived as equivalent. `make mutants-all` ran all 80 rows in 11.5 minutes with six jobs: 70 killed, 9 proved equivalent, row 10 waived, none surviving. Twelve rows are first stopped by an assertion of a reference checker bound into the unit, and the mutant document lists the first failing check of every row (Mutants, section 4) | e58c62c | `make mutants`, `make mutants-all` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit e58c62c on a clean clone with an empty HOME. On eight cores (`JOBS=8`, nothing else running) it passed in 16.2 minutes: model builds 10.6 minutes, 87 tests in 4.1 minutes, coverage, and the proofs (bridge proof 13.3 minutes) and 30 drawn mutants beside them, with at most 19.7 GB of memory in use (`free`, sampled every 5 s, 1.4 GB before the run). On two cores (`taskset -c 0,1`, `JOBS=2`) it passed in 54.0 minutes: model builds 27.1 minutes, 87 tests in 8.4 minutes, then coverage, proofs and mutants. `make mutants-all` ran on the other six cores during its first 11.5 minutes, and its memory was not measured | e58c62c | `.ci/run` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit e58c62c on a clean clone with an empty HOME. On eight cores (`JOBS=8`, nothing else running) it passed in 16.2 minutes: model builds 10.6 minutes, 87 tests in 4.1 minutes, coverage, and the proofs (bridge proof 13.3 minutes) and 30 drawn mutants beside them, with at most 19.7 GB of memory in use (`free`, sampled every 5 s, 1.4 GB before the run). On two cores (`taskset -c 0,1`, `JOBS=2`) it passed in 54.0 minutes: model builds 27.1 minutes, 87 tests in 8.4 minutes, then coverage, proofs and mutants. `make mutants-all` ran on the other six cores during its first 11.5 minutes, and its memory was not measured. The runs with the memory budget were made at commit 451e35a, before the finer shares of the unit models (commit ac5dbfc), and shared the machine with other work, so the memory of a run was taken as the summed resident set of every process of the run, read from /proc every 2 s. On two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) it passed in 67.9 minutes with at most 6.8 GB in use: model builds 37.5 minutes, of which 7.4 were spent waiting for another default-model build on the machine, 87 tests in 8.5 minutes, then coverage, proofs and the 30 drawn mutants. Machine-wide, MemTotal less MemAvailable reached 21.9 GB during that run, nearly all of it other work. Without the budget (commit f291843), `make test` alone with `JOBS=8` on six shared cores peaked at 13.2 GB. The eight-core run and `make test` alone with `JOBS=8` were not finished with the budget on the shared machine, so their peaks are not given, and the eight-core time with the budget has not been measured | e58c62c, f291843, 451e35a | `.ci/run`, `make test` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 Synthesis and Timing, section 4. `make synth` passes when setup slack is at
