@@ -21,6 +21,8 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import memory_budget
+
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 JOINED = ROOT / "dv" / "mutants" / "joined.txt"
@@ -32,6 +34,10 @@ TOTAL = 30
 MAX_WAIVERS = 2
 SEED_TEXT = "dubreka-cjt mutant draw"
 COPY_ITEMS = ("rtl", "dv", "scripts", "Makefile")
+# Memory share in GB of one proof or property check. The largest proof, row
+# 31 with its default-build variants, peaked at 0.64 GB. The unit builds of
+# the copies take the shares that the Makefile gives them.
+MEMORY_PROOF = 0.8
 
 # ----------------------------------------------------------------------------
 # Units, their RTL folders and the test that must catch their faults
@@ -705,17 +711,6 @@ def sim_failure(text, work):
     return None
 
 
-def model_failure(text):
-    """First failure or mismatch reported by the reference model checker."""
-    lines = text.splitlines()
-    for index, line in enumerate(lines):
-        if line.startswith("FAILURE "):
-            return f"reference model: {shorten(line.removeprefix('FAILURE'))}"
-        if line.startswith("mismatches ") and index + 1 < len(lines):
-            return f"reference model: {shorten(lines[index + 1])}"
-    return None
-
-
 def sby_failure(folder):
     """First failed property of an sby run, or None."""
     log = folder / "logfile.txt"
@@ -740,7 +735,7 @@ def sby_failure(folder):
     return None
 
 
-def killing_check(row, verdict, work, output=""):
+def killing_check(row, verdict, work):
     """What stopped the row, for the results file."""
     test = row["test"]
     if verdict == "proved equivalent":
@@ -755,8 +750,6 @@ def killing_check(row, verdict, work, output=""):
     kind, _, name = test.partition("-")
     log = work / "build" / kind / name / "sim.log"
     found = sim_failure(log.read_text(errors="replace"), work) if log.exists() else None
-    if found is None and kind == "top":
-        found = model_failure(output)
     if found is None:
         where = log.relative_to(ROOT) if log.exists() else f"{log.name} of {test} (missing)"
         return f"no recognizable failing check in {where}"
@@ -773,17 +766,21 @@ def run_one(row, asserts=True):
     if work is None:
         return row, message, "", "none"
     if test.startswith("prove-"):
-        verdict, _ = prove_row(row, work, manual=False)
+        with memory_budget.reserve(MEMORY_PROOF):
+            verdict, _ = prove_row(row, work, manual=False)
         return row, verdict, message, killing_check(row, verdict, work)
     if test.startswith("check-"):
-        verdict = run_check(test.removeprefix("check-"), work)
+        with memory_budget.reserve(MEMORY_PROOF):
+            verdict = run_check(test.removeprefix("check-"), work)
         outcome = {"pass": "survived", "fail": "killed"}.get(verdict, "check error")
         return row, outcome, message, killing_check(row, outcome, work)
     name = test.removeprefix("unit-")
     settings = ["JOBS=1", "COVERAGE=0"]
+
+    # The time limit of the build includes its wait for a memory share
     build = subprocess.run(
         ["make", "--no-print-directory", "-C", str(work), f"build/unit/{name}/Vtb"] + settings,
-        capture_output=True, text=True, timeout=1800)
+        capture_output=True, text=True, timeout=3600)
     if build.returncode != 0:
         return row, "build error", message, "none"
     result = subprocess.run(
@@ -792,7 +789,7 @@ def run_one(row, asserts=True):
     output = result.stdout + result.stderr
     (work / "build" / "mutant_test.log").write_text(output)
     verdict = "killed" if result.returncode != 0 else "survived"
-    return row, verdict, message, killing_check(row, verdict, work, output)
+    return row, verdict, message, killing_check(row, verdict, work)
 
 
 def known_survivors():
@@ -806,6 +803,8 @@ def known_survivors():
 
 
 def run(args):
+    # Every copy builds within the memory budget of this tree
+    os.environ.setdefault("MEMORY_POOL", str(ROOT / "build" / "memory"))
     rows = read_table()
     known = known_survivors()
     if not rows:
