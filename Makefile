@@ -65,6 +65,13 @@ MEMORY_unit/link_rx         := 1.9
 MEMORY_unit/jet             := 1.7
 MEMORY_unit/sorter_e8p24    := 1.5
 MEMORY_top/small            := 1.7
+
+# The tau unit models build the e/gamma testbench at the total layer, so they
+# take the shares of their e/gamma twins until measured on their own
+MEMORY_unit/tau             := $(MEMORY_unit/egamma)
+MEMORY_unit/tau_e8p12       := $(MEMORY_unit/egamma_e8p12)
+MEMORY_unit/tau_e12p8       := $(MEMORY_unit/egamma_e12p8)
+MEMORY_unit/tau_small       := $(MEMORY_unit/egamma_small)
 model_memory = $(or $(MEMORY_$(1)),$(MEMORY_MODEL))
 
 # One lint job (Verilator of a whole build) peaked at 0.5 GB and one elab job
