@@ -2,16 +2,18 @@
 
 Dubreka-CJT is a Level-1 calorimeter trigger processor block in SystemVerilog.
 Every bunch crossing (nine cycles of one 360 MHz clock) it takes 960 towers over
-36 input lanes, finds electron/photon clusters and pile-up-subtracted jets in a
-16 x 32-tower core, sorts the 16 leading objects of each kind, computes energy
+36 input lanes, finds electron/photon clusters, isolated tau candidates and
+pile-up-subtracted jets in a 16 x 32-tower core, sorts the 16 leading objects of
+each kind, computes energy
 sums and sends them on four output lanes at one fixed latency. A latency buffer
 and a derandomizer read out accepted crossings on a 64-bit AXI4-Stream port, and
 an APB4 port in its own clock domain reaches every register.
 
 ```
  link_data_i[36] ──► dbk_link_rx ──► dbk_tower_cal ──► dbk_tower_stream ──┬─► dbk_egamma ──► dbk_sorter (clusters) ──┐
-  (64 b per lane)    lock, CRC,      pedestal, gain,   six row groups     ├─► dbk_pileup ─┐                          │
-        ▲            4 frame slots   threshold, mask   + flush group      ├─► dbk_jet ◄───┘──► dbk_sorter (jets) ────┤
+  (64 b per lane)    lock, CRC,      pedestal, gain,   six row groups     ├─► dbk_egamma ──► dbk_sorter (taus) ──────┤
+        ▲            4 frame slots   threshold, mask   + flush group      ├─► dbk_pileup ─┐                          │
+        │                 │                                               ├─► dbk_jet ◄───┘──► dbk_sorter (jets) ────┤
         │                 │                                               └─► dbk_esums ◄── jet E_T ─────────────────┤
    dbk_spy ◄──────────────┘ (input spy, playback)                                                                    ▼
         ▲                                                                      out_data_o[4] ◄── dbk_out_fmt ◄───────┘
@@ -26,11 +28,12 @@ an APB4 port in its own clock domain reaches every register.
 - 36 input lanes of 64-bit words, one 576-bit frame per lane and crossing, with frame lock, CRC-16 and crossing-number checks and four tagged frame slots per lane that absorb 0 to 16 cycles of skew. Every CRC-16 is one parallel tap matrix built from the polynomial.
 - Per-tower, per-layer calibration (pedestal, 8-bit gain, noise threshold, mask), double-buffered. The table is built from banks of 32 towers on gated clocks (one integrated clock gate per written word, one per bank for the copy into the active set), so no table flip-flop has a load multiplexer.
 - Electron/photon finder with asymmetric 3x3 local maxima, 2x2 clusters, isolation ring and hadronic veto.
+- Tau finder with isolation: the same pipeline modules with one parameter that moves the seeds and clusters to the tower total and leaves out the hadronic sums and veto, with registers of its own (TAU_SEED_THRESHOLD, TAU_ISO_FRACTION). The e/gamma instance elaborates to the same logic as before the parameter.
 - Jet finder with 9x9 (or 7x7) sums from strip sums, seeds as separable maximum filters, and per-row pile-up densities from a reciprocal table.
-- Feed-forward sorters: one pruned Batcher odd-even merge network per sorter sorts the batches of a crossing, and a pipelined tree of bitonic top-K merges combines them. 16 leading jets of 32 tiles (131 comparators, 8 cycles) and 16 clusters of 128 tiles (318 comparators, 13 cycles).
+- Feed-forward sorters: one pruned Batcher odd-even merge network per sorter sorts the batches of a crossing, and a pipelined tree of bitonic top-K merges combines them. 16 leading jets of 32 tiles (131 comparators, 8 cycles), and 16 clusters and 16 taus of 128 tiles each (318 comparators, 13 cycles).
 - ET, HT, Ex and Ey with saturation flags. The row sums accumulate in carry-save form, so no carry-propagate add closes a loop.
 - Four 64-bit output lanes with crossing number, orbit and CRC-16, at one fixed latency.
-- 512-crossing latency buffer, 16-event derandomizer and AXI4-Stream readout with busy.
+- 512-crossing latency buffer of 28-word records, 16-event derandomizer and AXI4-Stream readout with busy. The tau words are sent with the record of the triggered crossing only, and the serializer sends the segments of an event, and consecutive events, with no idle cycle between them.
 - Input and output spies, input playback.
 - APB4 register port in its own clock domain, timing port with flywheels for strobe and orbit marker, run states with double-buffered physics registers. The scalar physics registers of the finders and sums share one register block.
 - Build defines for the core size (4 to 16 by 4 to 32), the jet window (7 or 9) and the object count (8 to 16).
