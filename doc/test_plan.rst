@@ -21,7 +21,10 @@ calibrated towers, and so every top-level test compares the tau slots of each
 frame and the tau words of each event like the other fields. A SciPy
 recomputation of the window sums, seeds and the whole tau list from the same
 tower arrays checks the model and the frames. The random test of every swept
-build must compare at least one tau. The hand-worked tau cases of
+build must compare at least one tau. Every test that draws random physics
+thresholds also draws TAU_ISO_FRACTION from 0 to 255 and TAU_SEED_THRESHOLD
+from 0 to 40, or from 41 to 600 in one draw of four, so the tau finder also
+runs away from its reset values. The hand-worked tau cases of
 ``make model-selftest`` are listed in the reference model notes
 (Dubreka-CJT Reference Model, section 6).
 

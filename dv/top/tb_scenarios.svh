@@ -156,6 +156,12 @@ task automatic write_thresholds();
   reg_write(JET_SEED_THRESHOLD_ADDR, $urandom_range(40, 8));
   reg_write(PU_THRESHOLD_ADDR, $urandom_range(24, 4));
   reg_write(HT_THRESHOLD_ADDR, $urandom_range(60, 10));
+
+  // One draw in four takes a tau seed threshold from 41 to 600, which the
+  // plateaus and the random towers of EM 100 to 900 still reach
+  if ($urandom_range(3, 0) == 0) reg_write(TAU_SEED_THRESHOLD_ADDR, $urandom_range(600, 41));
+  else reg_write(TAU_SEED_THRESHOLD_ADDR, $urandom_range(40, 0));
+  reg_write(TAU_ISO_FRACTION_ADDR, $urandom_range(255, 0));
 endtask
 
 // ----------------------------------------------------------------------------
