@@ -548,18 +548,21 @@ column on its own.
                                                                                         ``cp_pslverr_physics_run``,
                                                                                         ``cp_pslverr_range`` and others
    ``top-spec_registers``     small    Reset value of every control, status, readout,   Not measured
-                                       spy, physics scalar and lane register and of the
-                                       first and last calibration, COS and SIN words.
-                                       Both ends of every range and the values just
-                                       outside them, ranges applied to the value that
-                                       PSTRB leaves, unused bits, COS and SIN sign
-                                       extension, address bits [1:0], reads of CONTROL
-                                       and SPY_CONTROL, START with STOP and
+                                       spy, physics scalar and lane register and of
+                                       the first and last calibration, COS and SIN
+                                       words. Both ends of every range and the values
+                                       just outside them, ranges applied to the value
+                                       that PSTRB leaves, unused bits, COS and SIN
+                                       sign extension, address bits [1:0], reads of
+                                       CONTROL and SPY_CONTROL, START with STOP and
                                        CLEAR_COUNTERS with STOP refused as a whole in
-                                       IDLE, writes without strobes refused in RUNNING,
-                                       STATUS [3:2] before the first strobe, between
-                                       the first strobe and the first marker and after
-                                       both
+                                       IDLE, writes without strobes refused in
+                                       RUNNING, STATUS [3:2] before the first strobe,
+                                       between the first strobe and the first marker
+                                       and after both. PSLVERR and PRDATA 0 at the
+                                       unlisted words 0x011BC, 0x011C8, 0x011FF and
+                                       0x01200, around and inside the tau register
+                                       range
    =========================  =======  ===============================================  =======================================
 
 The cover points in the last column were read from the coverage data of each

@@ -315,6 +315,8 @@ task automatic spec_reset_reads();
       '{HT_THRESHOLD_ADDR, 32'd30},
       '{L1_LATENCY_ADDR, 32'd100},
       '{READOUT_WINDOW_ADDR, 32'h0},
+      '{TAU_SEED_THRESHOLD_ADDR, 32'd8},
+      '{TAU_ISO_FRACTION_ADDR, 32'd32},
       '{CAL_BASE, 32'h0001_0000},
       '{CAL_BASE + 20'h4, 32'h0001_0000},
       '{CAL_BASE + REG_ADDR_W'(8 * (NUM_TOWERS - 1) + 4), 32'h0001_0000},
@@ -334,6 +336,14 @@ task automatic spec_write_read(logic [REG_ADDR_W-1:0] addr, logic [31:0] data, l
                                logic [31:0] expected);
   reg_write(addr, data, strb);
   reg_expect(addr, expected);
+endtask
+
+// PSLVERR on both accesses by the register model, PRDATA 0 on the read
+task automatic spec_unlisted(logic [REG_ADDR_W-1:0] addr);
+  logic [31:0] data;
+  reg_write(addr, 32'hFFFF_FFFF);
+  reg_read(addr, data);
+  if (data !== 32'h0) fail($sformatf("unlisted address %05x reads %08x", addr, data));
 endtask
 
 task automatic spec_range_writes();
@@ -396,6 +406,14 @@ task automatic spec_range_writes();
   spec_write_read(L1_LATENCY_ADDR, 32'h0000_FF00, 4'b1100, 32'h10F);
   spec_write_read(HT_THRESHOLD_ADDR, 32'h00AB_0000, 4'b0100, 32'h3_001E);
   spec_write_read(HT_THRESHOLD_ADDR, 32'h0000_1200, 4'b0010, 32'h3_121E);
+  spec_write_read(TAU_SEED_THRESHOLD_ADDR, 32'd2047, 4'hF, 32'd2047);
+  spec_write_read(TAU_SEED_THRESHOLD_ADDR, 32'h0000_0000, 4'b0001, 32'h700);
+  spec_write_read(TAU_SEED_THRESHOLD_ADDR, 32'h0000_F900, 4'b0010, 32'h100);
+  spec_write_read(TAU_SEED_THRESHOLD_ADDR, 32'hFFFF_FFFF, 4'b1100, 32'h100);
+  spec_write_read(TAU_SEED_THRESHOLD_ADDR, 32'd0, 4'hF, 32'd0);
+  spec_write_read(TAU_ISO_FRACTION_ADDR, 32'd255, 4'hF, 32'd255);
+  spec_write_read(TAU_ISO_FRACTION_ADDR, 32'h0000_0000, 4'b1110, 32'd255);
+  spec_write_read(TAU_ISO_FRACTION_ADDR, 32'hFFFF_FF00, 4'b0001, 32'd0);
 
   // Unused bits
   spec_write_read(EG_SEED_THRESHOLD_ADDR, 32'hFFFF_FFFF, 4'hF, 32'h3FF);
@@ -404,6 +422,8 @@ task automatic spec_range_writes();
   spec_write_read(JET_SEED_THRESHOLD_ADDR, 32'hFFFF_FFFF, 4'hF, 32'h7FFF);
   spec_write_read(PU_THRESHOLD_ADDR, 32'hFFFF_FFFF, 4'hF, 32'h7FF);
   spec_write_read(HT_THRESHOLD_ADDR, 32'hFFFF_FFFF, 4'hF, 32'h3FFFF);
+  spec_write_read(TAU_SEED_THRESHOLD_ADDR, 32'hFFFF_FFFF, 4'hF, 32'h7FF);
+  spec_write_read(TAU_ISO_FRACTION_ADDR, 32'hFFFF_FFFF, 4'hF, 32'hFF);
   spec_write_read(IN_SPY_CONFIG_ADDR, 32'hFFFF_FFFF, 4'hF, 32'h0FFF_00F7);
   spec_write_read(OUT_SPY_CONFIG_ADDR, 32'hFFFF_FFFF, 4'hF, 32'h0FFF_01F7);
   spec_write_read(CAL_BASE + 20'h8, 32'hFFFF_FFFF, 4'hF, 32'h1FFF_FFFF);
@@ -428,6 +448,14 @@ task automatic spec_range_writes();
   reg_write(BCN_ADDR + 20'h2, 32'h1);
   reg_write(CONTROL_ADDR + 20'h1, 32'(1) << CONTROL_STOP_BIT);
   reg_expect(CONTROL_ADDR + 20'h2, 32'h0);
+  spec_write_read(TAU_ISO_FRACTION_ADDR + 20'h3, 32'd77, 4'hF, 32'd77);
+  reg_expect(TAU_ISO_FRACTION_ADDR, 32'd77);
+
+  // Unlisted words around and inside the tau range
+  spec_unlisted(20'h011BC);
+  spec_unlisted(20'h011C8);
+  spec_unlisted(20'h011FF);
+  spec_unlisted(20'h01200);
 
   // Reset values back, so that the copies of the run change nothing else
   reg_write(ORBIT_LENGTH_ADDR, 32'd3564);
@@ -442,6 +470,8 @@ task automatic spec_range_writes();
   reg_write(JET_SEED_THRESHOLD_ADDR, 32'd16);
   reg_write(PU_THRESHOLD_ADDR, 32'd8);
   reg_write(HT_THRESHOLD_ADDR, 32'd30);
+  reg_write(TAU_SEED_THRESHOLD_ADDR, 32'd8);
+  reg_write(TAU_ISO_FRACTION_ADDR, 32'd32);
   reg_write(IN_SPY_CONFIG_ADDR, 32'h0);
   reg_write(OUT_SPY_CONFIG_ADDR, 32'h0);
   reg_write(CAL_BASE + 20'h8, 32'h0001_0000);
@@ -503,6 +533,8 @@ task automatic test_spec_registers();
   reg_write(STROBE_CONFIRM_ADDR, 32'd3, 4'h0);
   reg_write(L1_LATENCY_ADDR, 32'd100, 4'h0);
   reg_write(CAL_BASE, 32'h0, 4'h0);
+  reg_write(TAU_SEED_THRESHOLD_ADDR, 32'd8, 4'h0);
+  reg_write(TAU_ISO_FRACTION_ADDR, 32'd32, 4'h0);
   reg_write(CONTROL_ADDR, 32'(1) << CONTROL_START_BIT);
   reg_write(CONTROL_ADDR, (32'(1) << CONTROL_START_BIT) | (32'(1) << CONTROL_STOP_BIT));
   reg_expect(STATUS_ADDR, 32'hE, 32'h1F);
