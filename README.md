@@ -233,6 +233,7 @@ corruption, hang or missing feature.
 - The corner test disables a lane that carries none of its directed towers, chosen from the tower map at each build. At the small build, at 12 x 12 and at 16 x 4 no such lane carries core towers, so a halo-only lane is disabled there and the test removes no core tower. The reference model checks every directed pattern in its compared frames by counts and flags (exactly one cluster and one jet on a plateau, none for a halo maximum, a saturated object), and the bit-exact frame comparison checks positions and energies. The array of saturated towers (pattern 14) yields no cluster or jet at any build, because its winning position lies in the halo corner, so it flags ET, Ex and Ey but neither flags nor clamps HT. At the small build the saturated tower of pattern 13 falls in the halo row and yields a saturated jet but no cluster.
 - The reset tests assert `rst_ni` just after a clock edge, never in mid-cycle, and only the APB reset is asserted and released between clock edges. Crossing strobes pause for at least 16 cycles around a core-reset release, because the specification gives no synchronizer delay from which the reference model could place the first crossing, so no crossing flows across a release. Whether a write abandoned by an APB reset reached the core is seen only in its register, so the model decides it only for a reset in the setup phase and accepts the old or the new value otherwise. Every access refused during a core reset takes exactly the eight wait states that the specification allows.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
+- The tests that draw random physics thresholds take TAU_SEED_THRESHOLD from 0 to 600 only, because the random tower arrays hold few larger totals and the random test of every swept build must compare at least one tau. Thresholds from 601 to 2047 are run in the directed cases of `top-tau_thresholds_small` (2046 and 2047) alone. Tests that write no physics threshold, among them `accuracy`, `readout`, the soaks and `tau_burst`, run the tau finder at the reset values of its registers.
 
 ## Documents
 
