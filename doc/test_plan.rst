@@ -1030,53 +1030,53 @@ the only saturated object. The tests are listed below.
 
 .. table:: Tau finder tests
 
-   ===========================  =======  ===================================================
-   Make target                  Build    Cases (core row, column: EM/hadronic) and rule
-   ===========================  =======  ===================================================
-   ``top-tau_plateau_small``    small    Equal totals of 150 in a 2x2 block across two tiles,
-                                         of 300 in a 3x3 block with a different split in
-                                         each column, and of 60 over the whole 4 x 8 core,
-                                         each ``one_tau``
-   ``top-tau_halo_small``       small    A halo total of 900 beside a core total of 899
-                                         above, below, left, right and diagonally, and a
-                                         hadronic halo tower of 900 beside an EM core tower
-                                         of 850, each ``no_tau``. Equal totals of 300 across
-                                         the top edge (``no_tau``) and the bottom edge
-                                         (``one_tau``)
-   ``top-tau_sat_small``        small    Saturated EM seed (1, 2: 1023/10), hadronic 1023
-                                         next to the seed (1, 5), both layers saturated
-                                         (1, 1), each ``sat_tau``, and a seed of 600/600 at
-                                         (0, 6) beside a halo tower of 0/1023
-                                         (``sat_tau_only``). Each case is held for 26
-                                         crossings with one accept whose crossing t carries
-                                         it
-   ``top-tau_iso_small``        small    Seed 400 at (1, 2), cluster 560, ring of 175 in the
-                                         core (``iso_equal``) and of 176 (``iso_above``), and
-                                         the same at (0, 5) with the ring in the halo
-   ``top-tau_eg_tile_small``    small    One EM tower of 300 (``tower_shared``), and EM 300 at
-                                         (2, 4) with a total of 350 at (3, 5), and EM 300 at
-                                         (1, 0) with a hadronic 320 at (0, 1)
-                                         (``tile_shared``)
-   ``top-tau_cases``            default  The cases of the five tests above in one run
-   ``top-tau_full``             default  Four arrays with a random seed total of 20 to 60 on
-                                         every even core position and random totals of 0 to
-                                         19 elsewhere, so all 128 tiles hold a seed
-                                         (``tau_full``)
-   ``top-tau_full_small``       small    The same on the 8 tiles of the small build
-                                         (``every_tile``)
-   ``top-tau_thresholds_small`` small    Five runs. TAU_SEED_THRESHOLD 0 with totals of 1 in
-                                         either layer (``one_tau``). 2047 with totals of 2046
-                                         and 2000 (``no_tau``). 2046 with a total of 2046
-                                         (``sat_tau``) and 2045 (``no_tau``).
-                                         TAU_ISO_FRACTION 0 with an empty ring
-                                         (``iso_equal``) and a ring of 1 (``iso_above``).
-                                         TAU_ISO_FRACTION 255 and TAU_SEED_THRESHOLD 100 with
-                                         a cluster of 128 and a ring of 255 from three towers
-                                         of 85 (``iso_equal``) and of 256 (``iso_above``)
-   ``top-tau_registers_small``  small    Register rules below, with cases at threshold 300
-                                         and fraction 64 in RUNNING and again in IDLE
-   ``top-tau_burst``            default  Readout burst pattern below
-   ===========================  =======  ===================================================
+   ============================  =======  ===================================================
+   Make target                   Build    Cases (core row, column: EM/hadronic) and rule
+   ============================  =======  ===================================================
+   ``top-tau_plateau_small``     small    Equal totals of 150 in a 2x2 block across two tiles,
+                                          of 300 in a 3x3 block with a different split in
+                                          each column, and of 60 over the whole 4 x 8 core,
+                                          each ``one_tau``
+   ``top-tau_halo_small``        small    A halo total of 900 beside a core total of 899
+                                          above, below, left, right and diagonally, and a
+                                          hadronic halo tower of 900 beside an EM core tower
+                                          of 850, each ``no_tau``. Equal totals of 300 across
+                                          the top edge (``no_tau``) and the bottom edge
+                                          (``one_tau``)
+   ``top-tau_sat_small``         small    Saturated EM seed (1, 2: 1023/10), hadronic 1023
+                                          next to the seed (1, 5), both layers saturated
+                                          (1, 1), each ``sat_tau``, and a seed of 600/600 at
+                                          (0, 6) beside a halo tower of 0/1023
+                                          (``sat_tau_only``). Each case is held for 26
+                                          crossings with one accept whose crossing t carries
+                                          it
+   ``top-tau_iso_small``         small    Seed 400 at (1, 2), cluster 560, ring of 175 in the
+                                          core (``iso_equal``) and of 176 (``iso_above``), and
+                                          the same at (0, 5) with the ring in the halo
+   ``top-tau_eg_tile_small``     small    One EM tower of 300 (``tower_shared``), and EM 300 at
+                                          (2, 4) with a total of 350 at (3, 5), and EM 300 at
+                                          (1, 0) with a hadronic 320 at (0, 1)
+                                          (``tile_shared``)
+   ``top-tau_cases``             default  The cases of the five tests above in one run
+   ``top-tau_full``              default  Four arrays with a random seed total of 20 to 60 on
+                                          every even core position and random totals of 0 to
+                                          19 elsewhere, so all 128 tiles hold a seed
+                                          (``tau_full``)
+   ``top-tau_full_small``        small    The same on the 8 tiles of the small build
+                                          (``every_tile``)
+   ``top-tau_thresholds_small``  small    Five runs. TAU_SEED_THRESHOLD 0 with totals of 1 in
+                                          either layer (``one_tau``). 2047 with totals of 2046
+                                          and 2000 (``no_tau``). 2046 with a total of 2046
+                                          (``sat_tau``) and 2045 (``no_tau``).
+                                          TAU_ISO_FRACTION 0 with an empty ring
+                                          (``iso_equal``) and a ring of 1 (``iso_above``).
+                                          TAU_ISO_FRACTION 255 and TAU_SEED_THRESHOLD 100 with
+                                          a cluster of 128 and a ring of 255 from three towers
+                                          of 85 (``iso_equal``) and of 256 (``iso_above``)
+   ``top-tau_registers_small``   small    Register rules below, with cases at threshold 300
+                                          and fraction 64 in RUNNING and again in IDLE
+   ``top-tau_burst``             default  Readout burst pattern below
+   ============================  =======  ===================================================
 
 In each case the seed of the tau is the tower the rule expects, because every
 other tower of its 3x3 is smaller or has an equal total and a larger raster
@@ -1120,28 +1120,28 @@ commit 899e87b, with the results below.
 
 .. table:: Results of the tau finder tests (SEED=1)
 
-   ===========================  ======  =====================================================
-   Make target                  Result  Finding
-   ===========================  ======  =====================================================
-   ``top-tau_plateau_small``    pass    Every case met
-   ``top-tau_halo_small``       pass    Every case met
-   ``top-tau_sat_small``        pass    Every case met, each sat case read out in crossing t
-   ``top-tau_iso_small``        pass    Every case met
-   ``top-tau_eg_tile_small``    pass    Every case met
-   ``top-tau_full_small``       pass    Every case met
-   ``top-tau_thresholds_small`` pass    Every case met
-   ``top-tau_registers_small``  pass    Every refused write returned PSLVERR, every case met
-   ``top-tau_cases``            pass    Every case met, latency 32 cycles
-   ``top-tau_full``             pass    Every case met, 128 candidates in each array
-   ``top-tau_burst``            pass    64 accepts and 64 events (192 records compared),
-                                        ``busy_o`` never asserted, RO_LOST 0, peak occupancy
-                                        8 slots (testbench count and 469 RO_STATUS reads),
-                                        sink ready in 50.4 % of the cycles. A burst took
-                                        1,028 to 1,162 cycles from its first accept to the
-                                        last word of its eighth event, against 1,152 cycles
-                                        between bursts, so the third burst still held one
-                                        event for 10 cycles after the fourth began
-   ===========================  ======  =====================================================
+   ============================  ======  =====================================================
+   Make target                   Result  Finding
+   ============================  ======  =====================================================
+   ``top-tau_plateau_small``     pass    Every case met
+   ``top-tau_halo_small``        pass    Every case met
+   ``top-tau_sat_small``         pass    Every case met, each sat case read out in crossing t
+   ``top-tau_iso_small``         pass    Every case met
+   ``top-tau_eg_tile_small``     pass    Every case met
+   ``top-tau_full_small``        pass    Every case met
+   ``top-tau_thresholds_small``  pass    Every case met
+   ``top-tau_registers_small``   pass    Every refused write returned PSLVERR, every case met
+   ``top-tau_cases``             pass    Every case met, latency 32 cycles
+   ``top-tau_full``              pass    Every case met, 128 candidates in each array
+   ``top-tau_burst``             pass    64 accepts and 64 events (192 records compared),
+                                         ``busy_o`` never asserted, RO_LOST 0, peak occupancy
+                                         8 slots (testbench count and 469 RO_STATUS reads),
+                                         sink ready in 50.4 % of the cycles. A burst took
+                                         1,028 to 1,162 cycles from its first accept to the
+                                         last word of its eighth event, against 1,152 cycles
+                                         between bursts, so the third burst still held one
+                                         event for 10 cycles after the fourth began
+   ============================  ======  =====================================================
 
 The eight small-build tests also pass at ``SEED=2`` and ``SEED=3``, and the
 three default-build tests at ``SEED=2``, where the longest burst took 1,161
