@@ -595,6 +595,11 @@ given below.
 ``ro_tdata_o`` and ``ro_tlast_o`` do not change while a word waits. There is no
 TKEEP, TSTRB, TID or TUSER.
 
+While ``ro_tready_i`` is high, the words of an event leave in consecutive
+cycles. An event whose accept was taken no later than the cycle in which the
+first word of the event ahead of it leaves follows the last word of that event
+in the next cycle.
+
 10. Spy and Playback
 ====================
 
