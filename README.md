@@ -227,7 +227,7 @@ six e/gamma blocks kept their fingerprints through the finder-layer parameter.
 - Of the ten mutant rows drawn over the lines changed for the tau finder, five are equivalent faults: rows 85, 87, 88 and 93 are proved equivalent and row 84 is waived, which brings the waived rows to two (rows 10 and 84). The draw cannot tell a branch of the other finder layer, or an elaboration check, from live logic, so some killable tau-only lines (in `dbk_egamma_cut` and `dbk_egamma_row`) have no row, and neither has the tau wiring of `dbk_top`. Row 90 is caught only by the assertion `slots_balance_a`, because `queued_o` of the serializer feeds that assertion alone.
 - The e/gamma instance keeps its layout rows because the finder-layer parameter leaves its elaborated design unchanged. Generate blocks, unused functions and conditional operators that select between layers change the elaborated names or cells, so a later edit of these six modules must check the design hashes again (`syn/pnr/fingerprint.py --design`). The tau layer keeps one constant bit for each hadronic field (a packed struct member cannot be empty), which synthesis removes, and the cover point `had_veto_c` of `dbk_egamma_cut` cannot be hit in the tau instance.
 - The small build has 8 tau tiles and N = 8, so its tau sorter never drops a candidate, and truncation of the tau list is tested at the default and swept builds only. `top-tau_burst` drains each burst of eight events within about 1 % of the 1,152-cycle burst period with the sink ready in half the cycles (1,028 to 1,162 cycles from the first accept to the last word), so one event of a burst can still be queued when the next burst starts. A sink slower than that is not tested.
-- The serializer holds a 28-word record buffer and a header register (about 1,900 flip-flops in the small build), and when the port is idle the first word of an event leaves one cycle later than before the change. The readout proof checks back-to-back events by induction only, because events of 30 or more words do not finish within its bound of 16 steps, and the event length and the place of the tau words are checked in simulation only.
+- The serializer holds a 28-word record buffer and a header register (about 1,900 flip-flops), and when the port is idle the first word of an event leaves one cycle later than before the change. The readout proof checks back-to-back events by induction only, because events of 30 or more words do not finish within its bound of 16 steps, and the event length and the place of the tau words are checked in simulation only.
 - The layout rows were made from several commits, two or three blocks at a time, because the 35 layouts take 19.9 hours at two to four threads and up to 14.8 GB (`dbk_readout`). Each row stands for the release by its layout-input fingerprint (Layout, section 4.3). The versions of the flow and its tools were recorded only for the row of `dbk_jet_batch`, and the commit files of the 34 earlier runs did not survive, so a run from a work tree that differed from its commit cannot be excluded for them.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the worst hold slack of the laid-out lane receiver is +16.3 ps at BC.
 - The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
