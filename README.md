@@ -107,19 +107,13 @@ Synthesis and Timing, section 4. `make synth` passes when setup slack is at
 least 556 ps at the slow corner, a fifth of the period left for wires, and
 positive at the fast corner. Hold slack is only reported there, because hold
 is closed after clock tree synthesis and signed off in `make pnr`. Both builds
-were synthesized at commit 52e94ec and again at commit 034de3c with the same
-figures, and the small build once more at commit d0853b5. They were not run
-again on the release commit, because the whole design as the layout flow's
-reader elaborates it with `-D SYNTHESIS` (`syn/pnr/fingerprint.py --design
-dbk_top`) is the same at commits 034de3c and d0853b5 and at the release
-commit, at both builds, and the synthesis scripts and constraints are
-unchanged since commit d0853b5. Later RTL changes are assertions and reference
-checkers that synthesis does not read.
+were synthesized with the tau finder at commit b7e1435. Later commits leave the
+RTL and the synthesis scripts unchanged.
 
 | Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Commit | Make target |
 |---|---|---|---|---|---|---|
-| Default, synthesized bottom up and timed as one design | 2,405,331 | 62 | +987.0 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | 034de3c | `make synth` |
-| Small, synthesized bottom up and timed as one design | 585,676 | 27 | +1154.2 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | d0853b5 | `make synth-small` |
+| Default, synthesized bottom up and timed as one design | 2,842,410 (tau finder and its sorter 414,760) | 68 | +994.9 ps (HT accumulator in `dbk_esums`), 36 % of the period | -1.9 ps (flip-flop straight into a register-file macro, signed off in layout) | b7e1435 | `make synth` |
+| Small, synthesized bottom up and timed as one design | 684,308 | 33 | +1186.2 ps (pile-up densities in `dbk_pileup`) | -1.9 ps (the same macro path) | b7e1435 | `make synth-small` |
 
 Layout (`make pnr`) goes block by block at the small build (4 x 8 core, 7 x 7
 jets, 8 objects). Units below about 40,000 cells are laid out whole, and the
@@ -179,20 +173,16 @@ between `pclk_i` and `clk_i` to one core period, and in the laid-out
 | `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,448 | 548.7 / 1084.9 ps | 42.3 / 18.0 ps | c5b91a1 | `make pnr-dbk_tower_cal_bank` |
 | `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | 945e236 | `make pnr-dbk_jet_feed` |
 
-The synthesized small-build netlist of commit d0853b5 (`make synth-small`,
-585,676 cells, the figures of the table above), with its 390 clock gates,
-started from X in Icarus, left reset with every control output known
-(`make gate-reset`), and it passed the small top-level test against the
-reference model with every frame, readout event and APB transfer equal at
-three seeds (`make gate-top SEED=1`, `2` and `3`, zero delay: 528, 528 and
-592 frames, 10, 17 and 12 events with 30, 51 and 36 records, 141 transfers
-each). The same three runs with a copy of the platform's clock-gate cell model
-given as `GATE_ICG` wrote identical logs.
-The routed `dbk_ctrl` netlist of commit a0eb303 passed the control unit test
-(`make gate-ctrl`, 45,300 checks). The gate-level checks were not run again on
-the release commit, because the design elaborated with `-D SYNTHESIS` is the
-same as at commit d0853b5 (the synthesis paragraph above) and the layout row of
-`dbk_ctrl` has the fingerprint of the release tree.
+The synthesized small-build netlist of commit b7e1435 (`make synth-small`,
+684,308 cells, with the tau finder), with its 390 clock gates, started from X
+in Icarus, left reset with every control output known (`make gate-reset`), and
+it passed the small top-level test against the reference model with every
+frame, tau, readout event and APB transfer equal at three seeds (`make gate-top
+SEED=1`, `2` and `3`, zero delay: 528, 528 and 592 frames, 10, 17 and 12 events
+with 30, 51 and 36 records, 141 transfers each). The routed `dbk_ctrl` netlist
+of commit a0eb303 passed the control unit test (`make gate-ctrl`, 45,300
+checks). That netlist predates the tau register range in the map of
+`dbk_ctrl`, which has no layout yet.
 
 ## Release
 
