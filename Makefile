@@ -35,7 +35,7 @@ RUN_FLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Memory budget of the heavy jobs
 # ----------------------------------------------------------------------------
 # Model builds, proofs, elaborations and mutant checks start only when their
-# share fits into MEMORY_BUDGET gigabytes (10 unless set) beside the shares of
+# share fits into MEMORY_BUDGET gigabytes (12 unless set) beside the shares of
 # the running jobs. Every make of one build folder, and the mutant copies made
 # from it, keep one ledger, so make test, make formal and make mutants are
 # bounded together when CI runs them side by side. A share is the largest

@@ -9,7 +9,7 @@
 Every heavy job of a run (model builds, proofs, mutant checks) names the
 memory that it needs at most. The jobs of one build folder share the ledger in
 MEMORY_POOL, and a job starts when the shares of the running jobs and its own
-add up to no more than MEMORY_BUDGET gigabytes (10 unless set). The command takes over the
+add up to no more than MEMORY_BUDGET gigabytes (12 unless set). The command takes over the
 process, so its share is released when it exits, however it ends.
 
 Jobs start in the order in which they asked, but a later job that fits may
@@ -33,9 +33,9 @@ import sys
 import time
 from pathlib import Path
 
-# Ten gigabytes of shares leave room for the tests, make and the scripts
+# Twelve gigabytes of shares leave room for the tests, make and the scripts
 # beside them on a machine of 24 GB that other work shares
-DEFAULT_BUDGET = 10
+DEFAULT_BUDGET = 12
 POLL_SECONDS = 0.5
 BACKFILL_SECONDS = 120
 HELD = "MEMORY_HELD"

@@ -96,9 +96,9 @@ top-build: $(TOP_MODELS)
 
 # The default model is the longest build, so it gets up to eight C++ jobs and
 # scripts/run_tests.sh builds it before the others. Its peak with eight jobs
-# was 5.3 GB, of which 0.7 GB were Verilator's.
+# and the tau finder was 6.7 GB, of which 0.85 GB were Verilator's.
 TOP_MODEL_JOBS      := $(shell echo $$(( $(JOBS) < 8 ? $(JOBS) : 8 )))
-MEMORY_top/default  := 6.4
+MEMORY_top/default  := 8
 
 # CI keeps this share of the memory budget free of its background steps
 print-top-memory:

@@ -70,7 +70,7 @@ output always follows that of `make coverage`.
 
 Every heavy job (a model build, lint, an elab run, the proofs, the build or
 proof of a mutant) also waits until its memory share fits into a budget of
-10 GB (`MEMORY_BUDGET`) beside the shares of the jobs already running. A share
+12 GB (`MEMORY_BUDGET`) beside the shares of the jobs already running. A share
 is the peak measured for its job with at least a fifth added, and the Makefile
 gives each figure beside its job. The background steps of `.ci/run` hold at
 most the budget less the share of the default top model, so that this model
