@@ -82,25 +82,27 @@ again when the models grow.
 
 The figures below were measured at the default build (16 x 32 core, 9 x 9 jets,
 16 objects) with `SEED=1`. Every top-level test compares every output frame,
-readout event and record bit by bit with the reference model in `dv/model`.
-Commit e58c62c is the release commit (section Release), and its figures come
-from `.ci/run` on a clean clone with an empty HOME unless the row says
-otherwise.
+readout event and record bit by bit with the reference model in `dv/model`,
+taus included. Commit b7c37f1 holds the tau finder, and its figures come from
+`.ci/run` on a clean clone with an empty HOME unless the row says otherwise.
+Commit e58c62c is release 1.0 (section Release).
 
 | Target (requirement) | Measured | Commit | Make target |
 |---|---|---|---|
-| Latency at most 45 cycles from T0, the same for every crossing | 32 cycles on every compared frame of every default-build test (22 at the small build) | e58c62c | `make top-smoke` and every `top-*` |
-| A new crossing every nine cycles, none dropped | Frames nine cycles apart with an unbroken crossing-number sequence over 10,295 compared crossings | e58c62c | `make top-accuracy` |
-| Readout: no lost accept and no busy at 1 in 40 accepts, at most 8 in 128, 3-crossing windows, sink ready half the cycles | 111 accepts, 111 taken, 0 dropped, 111 events with 333 records equal to the model, `busy_o` never asserted | e58c62c | `make top-readout` |
-| Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | 10,295 crossings, worst case 92.0% of the allowance (Ey = -12 against -11.008 at ET = 78) | e58c62c | `make top-accuracy` |
-| All other outputs bit-exact to the reference model | Every compared frame, event and record equal | e58c62c | every `top-*` |
-| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame. 5.9 minutes of simulation and a model check of 3.9 minutes and 5.4 GB (the check must start with about 6 GB free). Outside CI, not run again on the release commit | d0853b5 | `make top-soak` |
-| Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 261 accepts, 261 events with 783 records in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 749 RO_STATUS and STATUS reads and the model) | e58c62c | `make top-soak_dense` |
-| Derandomizer full | 21 accepts with the sink stalled: 17 taken, 4 dropped and reported in the next header, peak 16 slots held | e58c62c | `make top-derand_full` |
-| Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model. Six more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps, a spy triggered by a lane failure, lanes and corners). Eight unit tests at CORE_ETA 8 and 12 and at sorter batches that are not powers of two pass against their testbench references | e58c62c | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
-| Coverage, at least 90% of RTL lines and branches | 96.9% of lines and 97.6% of branches; all 61 cover points of the test plan hit | e58c62c | `make coverage` |
-| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 30 drawn rows: 21 killed, 8 proved equivalent, row 10 waived as equivalent. `make mutants-all` ran all 80 rows in 11.5 minutes with six jobs: 70 killed, 9 proved equivalent, row 10 waived, none surviving. Twelve rows are first stopped by an assertion of a reference checker bound into the unit, and the mutant document lists the first failing check of every row (Mutants, section 4) | e58c62c | `make mutants`, `make mutants-all` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` of commit e58c62c on a clean clone with an empty HOME. On eight cores (`JOBS=8`, nothing else running) it passed in 16.2 minutes: model builds 10.6 minutes, 87 tests in 4.1 minutes, coverage, and the proofs (bridge proof 13.3 minutes) and 30 drawn mutants beside them, with at most 19.7 GB of memory in use (`free`, sampled every 5 s, 1.4 GB before the run). On two cores (`taskset -c 0,1`, `JOBS=2`) it passed in 54.0 minutes: model builds 27.1 minutes, 87 tests in 8.4 minutes, then coverage, proofs and mutants. `make mutants-all` ran on the other six cores during its first 11.5 minutes, and its memory was not measured. The runs with the memory budget were made at commit 451e35a, before the finer shares of the unit models (commit ac5dbfc), and shared the machine with other work, so the memory of a run was taken as the summed resident set of every process of the run, read from /proc every 2 s. On two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) it passed in 67.9 minutes with at most 6.8 GB in use: model builds 37.5 minutes, of which 7.4 were spent waiting for another default-model build on the machine, 87 tests in 8.5 minutes, then coverage, proofs and the 30 drawn mutants. Machine-wide, MemTotal less MemAvailable reached 21.9 GB during that run, nearly all of it other work. Without the budget (commit f291843), `make test` alone with `JOBS=8` on six shared cores peaked at 13.2 GB. The eight-core run and `make test` alone with `JOBS=8` were not finished with the budget on the shared machine, so their peaks are not given, and the eight-core time with the budget has not been measured | e58c62c, f291843, 451e35a | `.ci/run`, `make test` |
+| Latency at most 45 cycles from T0, the same for every crossing | 32 cycles on every compared frame of every default-build test (22 at the small build), with the taus | b7c37f1 | `make top-smoke` and every `top-*` |
+| A new crossing every nine cycles, none dropped | Frames nine cycles apart with an unbroken crossing-number sequence over 10,295 compared crossings | b7c37f1 | `make top-accuracy` |
+| Readout: no lost accept and no busy at 1 in 40 accepts, at most 8 in 128, 3-crossing windows, sink ready half the cycles | 111 accepts, 111 taken, 0 dropped, 111 events of 70 words with 333 records equal to the model, `busy_o` never asserted | b7c37f1 | `make top-readout` |
+| Ex and Ey within 0.1% of ET plus one LSB of a float64 computation over 10,000 crossings | 10,295 crossings, worst case 92.0% of the allowance (Ey = -12 against -11.008 at ET = 78) | b7c37f1 | `make top-accuracy` |
+| All other outputs bit-exact to the reference model | Every compared frame, event and record equal, and every tau list equal to the SciPy recomputation | b7c37f1 | every `top-*` |
+| Readout soak at the same accept rules, windows and sink | 100,000 crossings, 2,514 accepts (densest 8 in 128), 2,514 events of 70 words with 7,542 records in accept order and equal to the model, RO_LOST 0, `busy_o` never asserted, peak occupancy 5 slots (testbench count and model, 18,469 RO_STATUS reads checked), sink ready in 50.1% of cycles, latency 32 cycles on every frame, 1,609,648 taus compared with SciPy. Outside CI, on shared cores | b7e1435 | `make top-soak` |
+| Densest accept pattern (8 accepts in consecutive crossings every 128), L1_LATENCY 500, same windows and sink | 261 accepts, 261 events of 70 words with 783 records in accept order and equal to the model, 0 lost, `busy_o` never asserted, peak occupancy 8 slots (testbench count, 747 RO_STATUS reads and the model) | b7c37f1 | `make top-soak_dense` |
+| Burst pattern of design review finding T1 (8 accepts in consecutive crossings at crossings 128k for k = 0 to 7, then none until crossing 2,560), L1_LATENCY 16, same windows and sink | 64 accepts, 64 events of 70 words with 192 records equal to the model, `busy_o` never asserted, RO_LOST 0, peak occupancy 8 slots (testbench count and 469 RO_STATUS reads), longest burst 1,162 cycles from its first accept to its last word, sink ready in 50.4% of cycles | b7c37f1 | `make top-tau_burst` |
+| Readout back to back | With the sink always ready, events of 30, 50 and 70 words (windows of 1, 2 and 3 crossings) leave in 30, 50 and 70 cycles, with no idle cycle between queued events | fbb61d4 | `make unit-readout` |
+| Derandomizer full | 21 accepts with the sink stalled: 17 taken, 4 dropped and reported in the next header, peak 16 slots held | b7c37f1 | `make top-derand_full` |
+| Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model, with at least one tau compared. Six more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps, a spy triggered by a lane failure, lanes and corners). Ten unit tests at CORE_ETA 8 and 12 (the e/gamma pipeline at both layers) and at sorter batches that are not powers of two pass against their testbench references | b7c37f1 | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
+| Coverage, at least 90% of RTL lines and branches | 95.7% of lines and 97.4% of branches; all 80 cover points of the test plan hit | b7c37f1 | `make coverage` |
+| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 38 drawn rows: 25 killed, 11 proved equivalent, rows 10 and 84 waived as equivalent. `make mutants-all` was last run at commit e58c62c, before the tau finder: all 80 rows of that table, 70 killed, 9 proved equivalent, row 10 waived, none surviving (Mutants, section 4) | b7c37f1, e58c62c | `make mutants`, `make mutants-all` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` on a clean clone with an empty HOME, with the memory budget of 12 GB. The memory of a run is the summed resident set of every process of the run, read from /proc every 2 s. On eight cores (`JOBS=8`, nothing else running, commit b7c37f1, with the tau finder) it passed in 28.5 minutes: model builds 20.8 minutes, 102 tests in 5.3 minutes, coverage, and the proofs and 38 drawn mutants beside them, with at most 10.7 GB in use (MemTotal less MemAvailable at most 10.9 GB). On two cores (`taskset -c 0,1`, `JOBS=2`, commit 451e35a, before the tau finder, with the earlier budget of 10 GB and other work on the other six cores) it passed in 67.9 minutes with at most 6.8 GB in use: model builds 37.5 minutes, of which 7.4 were spent waiting for another default-model build on the machine, 87 tests in 8.5 minutes, then coverage, proofs and the 30 drawn mutants. The two-core run was not made with the tau finder. Without the budget (commit e58c62c), the eight-core run took 16.2 minutes with 19.7 GB in use (`free`), and `make test` alone with `JOBS=8` (commit f291843) peaked at 13.2 GB. `make test` alone with `JOBS=8` and the budget was not measured to its end. It ran inside the eight-core run above, whose 10.7 GB include it with the proofs and mutants beside it | b7c37f1, 451e35a, e58c62c, f291843 | `.ci/run`, `make test` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 Synthesis and Timing, section 4. `make synth` passes when setup slack is at
