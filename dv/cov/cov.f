@@ -1,3 +1,4 @@
+dv/cov/dbk_cov_pkg.sv
 dv/cov/dbk_cov_data.sv
 dv/cov/dbk_cov_ctrl.sv
 dv/cov/dbk_cov_halo.sv

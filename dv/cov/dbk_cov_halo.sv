@@ -5,6 +5,7 @@
 module dbk_cov_halo
   import dbk_pkg::*;
   import dbk_jet_pkg::*;
+  import dbk_cov_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -21,17 +22,6 @@ module dbk_cov_halo
 );
 
   localparam int S3_W = TOTAL_W + 4;
-  localparam int TOP = HALO - 1;
-  localparam int BOTTOM = ETA - HALO;
-  localparam int LEFT = HALO - 1;
-  localparam int RIGHT = PHI - HALO;
-
-  typedef enum int {
-    SIDE_ABOVE,
-    SIDE_BELOW,
-    SIDE_LEFT,
-    SIDE_RIGHT
-  } side_e;
 
   // ==========================================================================
   // Tower array of one crossing, collected from the row groups
@@ -118,51 +108,16 @@ module dbk_cov_halo
     return sum;
   endfunction
 
-  // Halo position next to core position (eta, phi) on one side
-  function automatic void halo_of(input side_e side, input int index, output int eta,
-                                  output int phi, output int core_eta, output int core_phi);
-    case (side)
-      SIDE_ABOVE: begin
-        eta      = TOP;
-        phi      = HALO + index;
-        core_eta = HALO;
-        core_phi = phi;
-      end
-      SIDE_BELOW: begin
-        eta      = BOTTOM;
-        phi      = HALO + index;
-        core_eta = BOTTOM - 1;
-        core_phi = phi;
-      end
-      SIDE_LEFT: begin
-        eta      = HALO + index;
-        phi      = LEFT;
-        core_eta = eta;
-        core_phi = HALO;
-      end
-      default: begin
-        eta      = HALO + index;
-        phi      = RIGHT;
-        core_eta = eta;
-        core_phi = RIGHT - 1;
-      end
-    endcase
-  endfunction
-
-  function automatic int side_length(input side_e side);
-    return (side == SIDE_ABOVE || side == SIDE_BELOW) ? CORE_PHI : CORE_ETA;
-  endfunction
-
   // ==========================================================================
   // e/gamma: a halo tower that would be a seed, beside a core tower that
   // reaches the threshold
   // ==========================================================================
   function automatic logic eg_halo_max(input side_e side);
-    int eta;
-    int phi;
-    int core_eta;
-    int core_phi;
-    int value;
+    int   eta;
+    int   phi;
+    int   core_eta;
+    int   core_phi;
+    int   value;
     logic found;
     for (int index = 0; index < side_length(side); index++) begin
       halo_of(side, index, eta, phi, core_eta, core_phi);
@@ -185,11 +140,11 @@ module dbk_cov_halo
   // ==========================================================================
   // Positions outside the array have a sum of 0 and lose to any seed.
   function automatic logic jet_halo_max(input side_e side);
-    int eta;
-    int phi;
-    int core_eta;
-    int core_phi;
-    int value;
+    int   eta;
+    int   phi;
+    int   core_eta;
+    int   core_phi;
+    int   value;
     logic found;
     for (int index = 0; index < side_length(side); index++) begin
       halo_of(side, index, eta, phi, core_eta, core_phi);
@@ -198,7 +153,9 @@ module dbk_cov_halo
       for (int row = eta - JET_HALF; row <= eta + JET_HALF && found; row++) begin
         for (int col = phi - JET_HALF; col <= phi + JET_HALF && found; col++) begin
           if ((row != eta || col != phi) && row >= 0 && row < ETA && col >= 0 && col < PHI &&
-              !beats(value, eta, phi, s3_at(row, col), row, col))
+              !beats(
+                  value, eta, phi, s3_at(row, col), row, col
+              ))
             found = 1'b0;
         end
       end

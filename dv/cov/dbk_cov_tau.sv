@@ -5,6 +5,7 @@
 module dbk_cov_tau
   import dbk_pkg::*;
   import dbk_reg_pkg::*;
+  import dbk_cov_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -45,17 +46,6 @@ module dbk_cov_tau
   localparam int TOTAL_SAT = 2046;
   localparam int TAU_SLOT = 37;
   localparam int FLAG_SLOT = 34;
-  localparam int TOP = HALO - 1;
-  localparam int BOTTOM = ETA - HALO;
-  localparam int LEFT = HALO - 1;
-  localparam int RIGHT = PHI - HALO;
-
-  typedef enum int {
-    SIDE_ABOVE,
-    SIDE_BELOW,
-    SIDE_LEFT,
-    SIDE_RIGHT
-  } side_e;
 
   // ==========================================================================
   // Tau registers: written value, copied at every physics copy
@@ -233,35 +223,8 @@ module dbk_cov_tau
     int phi;
     int core_eta;
     int core_phi;
-    int length;
-    length = (side == SIDE_ABOVE || side == SIDE_BELOW) ? CORE_PHI : CORE_ETA;
-    for (int index = 0; index < length; index++) begin
-      case (side)
-        SIDE_ABOVE: begin
-          eta      = TOP;
-          phi      = HALO + index;
-          core_eta = HALO;
-          core_phi = phi;
-        end
-        SIDE_BELOW: begin
-          eta      = BOTTOM;
-          phi      = HALO + index;
-          core_eta = BOTTOM - 1;
-          core_phi = phi;
-        end
-        SIDE_LEFT: begin
-          eta      = HALO + index;
-          phi      = LEFT;
-          core_eta = eta;
-          core_phi = HALO;
-        end
-        default: begin
-          eta      = HALO + index;
-          phi      = RIGHT;
-          core_eta = eta;
-          core_phi = RIGHT - 1;
-        end
-      endcase
+    for (int index = 0; index < side_length(side); index++) begin
+      halo_of(side, index, eta, phi, core_eta, core_phi);
       if (above_threshold(eta, phi) && local_max(eta, phi) && above_threshold(core_eta, core_phi))
         return 1'b1;
     end
