@@ -129,6 +129,10 @@ DBK_UTIL_dbk_egamma_sums      = 20
 DBK_UTIL_dbk_tower_cal_select = 20
 DBK_UTIL_dbk_egamma_tile      = 15
 DBK_UTIL_dbk_jet_feed         = 20
+DBK_UTIL_dbk_tau_maxima       = $(DBK_UTIL_dbk_egamma_maxima)
+DBK_UTIL_dbk_tau_window       = $(DBK_UTIL_dbk_egamma_window)
+DBK_UTIL_dbk_tau_sums         = $(DBK_UTIL_dbk_egamma_sums)
+DBK_UTIL_dbk_tau_tile         = $(DBK_UTIL_dbk_egamma_tile)
 
 # The top glue has 556 port bits beside 217 cells. Packed on two pin layers
 # per edge of a 12 um die, one router violation stayed through 21 passes, so
@@ -191,7 +195,7 @@ endif
 # cells can hold on one layer per edge (5,506 for dbk_tower_stream), so their
 # pins are placed on two layers per edge and on every track.
 DBK_DENSE_PINS := dbk_tower_stream dbk_link_select dbk_egamma_maxima dbk_jet_seed_flag \
-                  dbk_egamma_window dbk_egamma_sums
+                  dbk_egamma_window dbk_egamma_sums dbk_tau_maxima dbk_tau_window dbk_tau_sums
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_H_$(block) = M4 M6))
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PINS_V_$(block) = M5 M7))
 $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PIN_ARGS_$(block) = -min_distance 1 -min_distance_in_tracks))
@@ -200,7 +204,8 @@ $(foreach block,$(DBK_DENSE_PINS),$(eval DBK_PIN_ARGS_$(block) = -min_distance 1
 # track breaks against its two neighbours (dbk_egamma_sums kept both violations
 # through 64 router passes). These blocks place clk_i alone in the middle of
 # the bottom edge. The dense blocks laid out before keep their pin placement.
-DBK_CLOCK_PIN_BLOCKS := dbk_egamma_maxima dbk_egamma_sums
+DBK_CLOCK_PIN_BLOCKS := dbk_egamma_maxima dbk_egamma_sums dbk_tau_maxima dbk_tau_window \
+                        dbk_tau_sums
 $(foreach block,$(DBK_CLOCK_PIN_BLOCKS),$(eval DBK_PIN_TCL_$(block) = $(DBK_REPO)/syn/pnr/clock_pin.tcl))
 
 DBK_PIN_ARGS_dbk_spy     = -exclude left:* -exclude right:*
