@@ -129,6 +129,7 @@ DBK_UTIL_dbk_egamma_sums      = 20
 DBK_UTIL_dbk_tower_cal_select = 20
 DBK_UTIL_dbk_egamma_tile      = 15
 DBK_UTIL_dbk_jet_feed         = 20
+DBK_UTIL_dbk_out_fmt          = 35
 DBK_UTIL_dbk_tau_maxima       = $(DBK_UTIL_dbk_egamma_maxima)
 DBK_UTIL_dbk_tau_window       = $(DBK_UTIL_dbk_egamma_window)
 DBK_UTIL_dbk_tau_sums         = $(DBK_UTIL_dbk_egamma_sums)
