@@ -25,6 +25,8 @@ INSTANCES = {
     "dbk_tau_sums":   "dbk_top.u_tau",
     "dbk_tau_tile":   "dbk_top.u_tau",
     "dbk_tau_cut":    "dbk_top.u_tau",
+    "dbk_readout_buffer": "dbk_top.u_readout.u_latency_buffer",
+    "dbk_readout_derand": "dbk_top.u_readout.u_derandomizer",
 }
 
 
@@ -73,11 +75,15 @@ def elaborated_parameters(build, blocks):
         lines = (result.stdout + result.stderr).strip().splitlines()
         raise RuntimeError("slang failed\n" + "\n".join(lines[-20:]))
 
-    # slang writes the scopes as a list without its brackets. An enumerated
-    # value is also known by the name of the constant it was given.
+    # slang writes the scopes as a list without its brackets, each named by
+    # its instance name alone. An enumerated value is also known by the name
+    # of the constant it was given.
+    paths = {path.split(".")[-1]: path for path in {INSTANCES[block] for block in blocks}}
+    if len(paths) != len({INSTANCES[block] for block in blocks}):
+        raise RuntimeError("two checked instances share an instance name")
     values = {}
     for scope in json.loads("[" + dump.read_text() + "]"):
-        path = "dbk_top." + scope.get("name", "")
+        path = paths.get(scope.get("name", ""), "")
         members = scope.get("body", {}).get("members", [])
         values[path] = {}
         for member in members:

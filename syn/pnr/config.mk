@@ -39,6 +39,15 @@ DBK_PARAMS_dbk_tau_sums     = $(DBK_TAU_LAYER)
 DBK_PARAMS_dbk_tau_tile     = $(DBK_TAU_LAYER)
 DBK_PARAMS_dbk_tau_cut      = $(DBK_TAU_LAYER)
 
+# The readout with 28-word records holds 21 macros, and a whole layout of it
+# would take a die about a third larger than the 15-macro block, whose router
+# peaked at 14.8 GB. Its two RAMs are therefore laid out as blocks of their own,
+# with the parameters of their instances in dbk_readout.
+DBK_TOP_dbk_readout_buffer    = dbk_ram_sp
+DBK_TOP_dbk_readout_derand    = dbk_ram_sp
+DBK_PARAMS_dbk_readout_buffer = DEPTH 512 WIDTH 1792
+DBK_PARAMS_dbk_readout_derand = DEPTH 48 WIDTH 1792
+
 # The formatter start is OUT_START_DELAY of dbk_top, which follows from the
 # sorter and energy-sum latencies of the build, not the default of the module.
 # make elab fails when a value typed here differs from the elaborated dbk_top.
@@ -83,11 +92,13 @@ export ADDITIONAL_LEFS  = $(foreach m,$(DBK_MACROS),$(PLATFORM_DIR)/lef/$(m).lef
 export ADDITIONAL_LIBS  = $(foreach m,$(DBK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 
-# The RTL macro placer did not finish dbk_readout in 14 minutes on a loaded
-# machine, so its 15 macros are placed in fixed stacks instead. The single
-# register file of dbk_lane_rx is placed the same way to save the run.
-DBK_MACRO_TCL_dbk_readout = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
-DBK_MACRO_TCL_dbk_lane_rx = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
+# The RTL macro placer did not finish the 15 macros of the earlier readout in
+# 14 minutes on a loaded machine, so the readout RAMs are placed in fixed
+# stacks instead. The single register file of dbk_lane_rx is placed the same
+# way to save the run.
+DBK_MACRO_TCL_dbk_readout_buffer = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
+DBK_MACRO_TCL_dbk_readout_derand = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
+DBK_MACRO_TCL_dbk_lane_rx        = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
 
 # The spy RAMs did not route between facing stacks either, so each of them
 # is placed whole on a die edge, pins inward, behind a 10 um channel free of
@@ -97,7 +108,8 @@ DBK_ROWS_HALO_dbk_spy     = 10
 
 # The readout rows stop 4 um short of every macro side, so the pin edges keep
 # a band free of cells in channels of 24 um.
-DBK_ROWS_HALO_dbk_readout = 4
+DBK_ROWS_HALO_dbk_readout_buffer = 4
+DBK_ROWS_HALO_dbk_readout_derand = 4
 
 export MACRO_PLACEMENT_TCL = $(DBK_MACRO_TCL_$(DBK_BLOCK))
 ifneq ($(DBK_ROWS_HALO_$(DBK_BLOCK)),)
@@ -150,7 +162,8 @@ DBK_HOLD_MARGIN_dbk_lane_rx = 20
 # The latency buffer and derandomizer macros take their write data from the
 # record ports through hold buffers alone. After routing, the longer clock wires
 # to the macros took 18.5 ps from the hold slack that repair had left at zero.
-DBK_HOLD_MARGIN_dbk_readout = 40
+DBK_HOLD_MARGIN_dbk_readout_buffer = 40
+DBK_HOLD_MARGIN_dbk_readout_derand = 40
 
 ifneq ($(DBK_HOLD_MARGIN_$(DBK_BLOCK)),)
 export HOLD_SLACK_MARGIN = $(DBK_HOLD_MARGIN_$(DBK_BLOCK))
@@ -160,20 +173,24 @@ endif
 # spread wider than the default to give those nets room.
 DBK_DENSITY_dbk_spy = 0.40
 
-# The readout core is sized by its macros rather than by a utilization. A 40 %
-# core left about 60,000 um2 outside the macros, and the detailed router holds
-# its rule model for about the whole die at once, so that area sets its memory.
-# This core takes five stacks of 222.8 um, one 256-bit column each, and three
-# channels of 24 um (68 % utilization).
-DBK_CORE_dbk_readout    = 2 2 248.25 230
-DBK_DIE_dbk_readout     = 0 0 250.25 232
-DBK_DENSITY_dbk_readout = 0.40
+# The readout RAM cores are sized by their macros rather than by a
+# utilization, because the detailed router holds its rule model for about the
+# whole die at once, so the area outside the macros sets its memory. Each core
+# takes seven stacks, one 256-bit column each (two latency-buffer macros or one
+# derandomizer macro), and four channels of 24 um.
+DBK_CORE_dbk_readout_buffer    = 2 2 342.75 178
+DBK_DIE_dbk_readout_buffer     = 0 0 344.75 180
+DBK_CORE_dbk_readout_derand    = 2 2 342.75 54
+DBK_DIE_dbk_readout_derand     = 0 0 344.75 56
+DBK_DENSITY_dbk_readout_buffer = 0.40
+DBK_DENSITY_dbk_readout_derand = 0.40
 
 # Routability-driven placement of the readout was 87 minutes in and still
 # short of its target when it was stopped at commit e827963, and it ended above
 # its target at commit f23b300. Its congestion lies at the macro pin edges,
 # which inflating cells cannot relieve, so it is left off there.
-DBK_ROUTABILITY_dbk_readout = 0
+DBK_ROUTABILITY_dbk_readout_buffer = 0
+DBK_ROUTABILITY_dbk_readout_derand = 0
 
 ifneq ($(DBK_CORE_$(DBK_BLOCK)),)
 export DIE_AREA          = $(DBK_DIE_$(DBK_BLOCK))
@@ -211,8 +228,9 @@ $(foreach block,$(DBK_CLOCK_PIN_BLOCKS),$(eval DBK_PIN_TCL_$(block) = $(DBK_REPO
 
 DBK_PIN_ARGS_dbk_spy     = -exclude left:* -exclude right:*
 
-# The left edge of the readout core is the back of its first stack.
-DBK_PIN_ARGS_dbk_readout = -exclude left:*
+# The left edge of a readout RAM core is the back of its first stack.
+DBK_PIN_ARGS_dbk_readout_buffer = -exclude left:*
+DBK_PIN_ARGS_dbk_readout_derand = -exclude left:*
 
 ifneq ($(DBK_PINS_H_$(DBK_BLOCK)),)
 export IO_PLACER_H     = $(DBK_PINS_H_$(DBK_BLOCK))

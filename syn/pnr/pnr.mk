@@ -9,7 +9,7 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
 # Units below the whole-layout limit first, then the sub-blocks of the units
 # that stay above it at every build, one instance each
-PNR_UNITS  := dbk_readout dbk_spy dbk_tower_stream dbk_ctrl dbk_out_fmt \
+PNR_UNITS  := dbk_spy dbk_tower_stream dbk_ctrl dbk_out_fmt \
               dbk_pileup dbk_esums dbk_sorter_eg dbk_sorter_jet dbk_top_glue
 PNR_PARTS  := dbk_link_select dbk_lane_rx dbk_link_align dbk_link_rx_regs \
               dbk_tower_cal_ctrl dbk_tower_cal_select dbk_tower_cal_layer \
@@ -20,7 +20,8 @@ PNR_PARTS  := dbk_link_select dbk_lane_rx dbk_link_align dbk_link_rx_regs \
               dbk_tau_sums dbk_tau_tile dbk_tau_cut \
               dbk_jet_feed dbk_jet_seed_frame dbk_jet_seed_vmax \
               dbk_jet_seed_hmax dbk_jet_seed_flag dbk_jet_sum \
-              dbk_jet_batch dbk_jet_tile dbk_jet_cand
+              dbk_jet_batch dbk_jet_tile dbk_jet_cand \
+              dbk_readout_regs dbk_readout_ser dbk_readout_buffer dbk_readout_derand
 PNR_BLOCKS ?= $(PNR_UNITS) $(PNR_PARTS)
 
 .PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS))
