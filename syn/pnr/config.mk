@@ -145,7 +145,6 @@ DBK_UTIL_dbk_out_fmt          = 35
 DBK_UTIL_dbk_tau_maxima       = $(DBK_UTIL_dbk_egamma_maxima)
 DBK_UTIL_dbk_tau_window       = $(DBK_UTIL_dbk_egamma_window)
 DBK_UTIL_dbk_tau_sums         = $(DBK_UTIL_dbk_egamma_sums)
-DBK_UTIL_dbk_tau_tile         = $(DBK_UTIL_dbk_egamma_tile)
 
 # The top glue has 556 port bits beside 217 cells. Packed on two pin layers
 # per edge of a 12 um die, one router violation stayed through 21 passes, so
