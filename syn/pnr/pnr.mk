@@ -7,8 +7,9 @@ PNR_BUILD  ?= small
 PNR_CORES  ?= 4
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 
-# Units below the whole-layout limit first, then the sub-blocks of the units
-# that stay above it at every build, one instance each
+# Units below the whole-layout limit first, then one instance each of the
+# sub-blocks of the units that stay above it at every build, and of the readout,
+# whose macros need a die too large for one router run
 PNR_UNITS  := dbk_spy dbk_tower_stream dbk_ctrl dbk_out_fmt \
               dbk_pileup dbk_esums dbk_sorter_eg dbk_sorter_jet dbk_top_glue
 PNR_PARTS  := dbk_link_select dbk_lane_rx dbk_link_align dbk_link_rx_regs \
