@@ -201,6 +201,17 @@ export CORE_MARGIN       = $(or $(DBK_MARGIN_$(DBK_BLOCK)),2)
 endif
 export PLACE_DENSITY     = $(or $(DBK_DENSITY_$(DBK_BLOCK)),0.60)
 
+# The readout RAM blocks hold few cells beside their macros. The placer sized
+# its bin grid by their cell area (512 x 512 bins of 0.67 x 0.34 um), and the
+# first global placement of the latency buffer diverged after 2,950 iterations,
+# its overflow never below 0.8. A grid of 128 x 128 bins converged in 392.
+DBK_GPL_ARGS_dbk_readout_buffer = -bin_grid_count 128
+DBK_GPL_ARGS_dbk_readout_derand = -bin_grid_count 128
+
+ifneq ($(DBK_GPL_ARGS_$(DBK_BLOCK)),)
+export GLOBAL_PLACEMENT_ARGS = $(DBK_GPL_ARGS_$(DBK_BLOCK))
+endif
+
 ifneq ($(DBK_ROUTABILITY_$(DBK_BLOCK)),)
 export GPL_ROUTABILITY_DRIVEN = $(DBK_ROUTABILITY_$(DBK_BLOCK))
 endif
