@@ -14,10 +14,10 @@ Dubreka-CJT Interface
 24 eta rows by 40 phi columns, of which rows 4 to 19 and columns 4 to 35 form
 the core. Every crossing of nine core cycles it takes one frame per input lane,
 finds electron/photon clusters, isolated tau candidates and pile-up-subtracted
-jets in the core, sorts the leading objects, computes energy sums and sends them on four output lanes
-at a fixed latency. A latency buffer and a derandomizer read out accepted
-crossings on an AXI4-Stream port. Configuration uses an APB4 port in its own
-clock domain.
+jets in the core, sorts the leading objects, computes energy sums and sends
+them on four output lanes at a fixed latency. A latency buffer and a
+derandomizer read out accepted crossings on an AXI4-Stream port.
+Configuration uses an APB4 port in its own clock domain.
 
 Sizes below are given for the default build. Other builds set them with the
 defines ``DBK_CORE_ETA`` (4 to 16, multiple of 4), ``DBK_CORE_PHI`` (4 to 32,
@@ -412,9 +412,9 @@ rho[r] = (s * RECIP[n]) >> 8 with RECIP[n] = round(2^16 / n) and RECIP[0] = 0
 
 Jets, clusters and taus are each sorted by E_T (after the substitution of
 0xFFFF) descending and, on equal E_T, by the smaller tile index. The tile index
-of a jet is (eta div 4) * (CORE_PHI / 4) + (phi div 4) and that of a cluster or
-a tau is (eta div 2) * (CORE_PHI / 2) + (phi div 2), in core coordinates. The first N
-are reported, and slots beyond the number of candidates are zero.
+of a jet is (eta div 4) * (CORE_PHI / 4) + (phi div 4) and that of a cluster
+or a tau is (eta div 2) * (CORE_PHI / 2) + (phi div 2), in core coordinates.
+The first N are reported, and slots beyond the number of candidates are zero.
 
 6.8 Energy sums
 ---------------
@@ -478,7 +478,8 @@ Slot p = 14k + 2(w - 1) + h is in word w of lane k, bits [31:0] for h = 0 and
 
 The CRC is the function of section 4.1 over all 512 bits of words 0 to 7, MSB
 of word 0 first. Bit 4 of word 0 is the OR of the four sum flags and the sat
-bits of all reported jets, clusters and taus. The payload slots hold the fields below.
+bits of all reported jets, clusters and taus. The payload slots hold the fields
+below.
 
 .. table:: Payload slots
 
@@ -518,7 +519,7 @@ most 45.
 
 Every crossing also produces a record of 28 64-bit words, written to the
 latency buffer row given by its sequence number. Words 0 to 19 are the base
-words and words 20 to 27 the tau words.
+words and words 20 to 27 the tau words, with the contents given below.
 
 .. table:: Record words
 
@@ -574,8 +575,8 @@ Events leave in the order of their accepts. Each event is two header words
 followed by the records of its window, oldest first, with ``ro_tlast_o`` on the
 last word. The record of the triggered crossing t has all 28 words, and every
 other crossing of the window sends its base words 0 to 19 only. An event
-therefore has 2 + 20 * (PRE + POST + 1) + 8 words, 70 at three crossings. The header words are
-given below.
+therefore has 2 + 20 * (PRE + POST + 1) + 8 words, 70 at three crossings. The
+header words are given below.
 
 .. table:: Event header words
 
