@@ -131,11 +131,15 @@ The unit adds the rules below.
 * A playback crossing-number pulse belongs to the crossing started in the same
   cycle or, failing that, to the last crossing started. It must come within
   cycles c + 1 to c + 8.
-* If a crossing starts fewer than nine cycles after the previous one, or a
-  commit changes ALIGN_LATENCY, the newer read restarts the word sequence and
-  the older crossing gets no ``align_last_o``. A commit that raises
-  ALIGN_LATENCY can repeat the read of a crossing in flight, which then reports
-  a crossing-number error. Both happen only outside a run.
+* If a crossing starts fewer than nine cycles after the previous one, which a
+  phase move causes, or a commit lowers ALIGN_LATENCY, the newer read restarts
+  the word sequence and the older crossing gets no ``align_last_o``. A lower
+  can also move the decision tap past a crossing not yet decided, which then
+  is never read.
+* A commit that raises ALIGN_LATENCY moves the decision tap past crossings
+  already decided at the old tap. Each crossing carries a done flag down the
+  decision line, so it is decided only once and no lane counts an error for
+  it.
 * A lane with no delivered slot repeats on ``align_data_o`` the last word read
   from its buffer.
 
