@@ -72,7 +72,7 @@ and the make target that covers it. Every finding has a covering test or run.
      - Medium
      - The cell estimate ignored the flip-flop and mux cost of every written bit in ASAP7.
      - Lane frame buffers moved to register-file macros. The estimate is replaced by the figures of synthesis.
-     - make synth, which shows the estimate exceeded (2,405,331 cells at the default build)
+     - make synth, whose cell count of the default build exceeds the estimate (Synthesis and Timing, section 4.1)
    * - R9
      - Low
      - RECIP[1] = 65536 needs 17 bits, and the row sum can exceed 16 bits.
