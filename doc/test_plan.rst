@@ -28,6 +28,16 @@ runs away from its reset values. The hand-worked tau cases of
 ``make model-selftest`` are listed in the reference model notes
 (Dubreka-CJT Reference Model, section 6).
 
+The tau finder is ``dbk_egamma`` at the total layer, so its unit tests
+(``unit-tau``, ``unit-tau_small``, ``unit-tau_e8p12`` and ``unit-tau_e12p8``)
+run the e/gamma testbench ``tb_egamma`` with LAYER set to EG_LAYER_TOTAL.
+The reference finder of the testbench then seeds and clusters on the tower
+total, and every tower value is split at random between the two layers. The
+testbench reads the tau registers and requires PSLVERR at the unlisted word
+where the hadronic fraction of the e/gamma block sits. In place of the
+hadronic veto cases it sends isolation boundaries of the tau rule and
+saturated hadronic layers inside and outside the 3x3 of a seed.
+
 The unit and top-level models are built once, with Verilator line, branch and
 user coverage, and ``make test`` and ``make coverage`` share these models. The
 build makes one model per unit test and two top-level models, the default
@@ -78,13 +88,12 @@ to ``build/cov/uncovered.txt``, and annotated sources to ``build/cov/annotate``.
 3. Cover Points
 ===============
 
-Every cover point is an SVA ``cover property`` in one of the cover modules
-``dbk_cov_data``, ``dbk_cov_halo``, ``dbk_cov_tau`` and ``dbk_cov_ctrl``
-(``dv/cov``), which are bound into ``dbk_top`` in both top-level models, in
-``dbk_cov_lane``,
-which is bound into every lane receiver in both top-level models and in
-``unit-link_rx``, or in ``dbk_cov_sums``, which is bound into ``dbk_esums`` in
-the top-level models and in the four energy-sum unit tests (``unit-esums``,
+Every cover point is an SVA ``cover property`` in one of the cover modules of
+``dv/cov``. ``dbk_cov_data``, ``dbk_cov_halo``, ``dbk_cov_tau`` and
+``dbk_cov_ctrl`` are bound into ``dbk_top`` in both top-level models.
+``dbk_cov_lane`` is bound into every lane receiver in both top-level models and
+in ``unit-link_rx``, and ``dbk_cov_sums`` into ``dbk_esums`` in the top-level
+models and in the four energy-sum unit tests (``unit-esums``,
 ``unit-esums_small``, ``unit-esums_e8p12`` and ``unit-esums_e12p8``).
 ``make coverage`` reads the hit count of each point named in the first column
 of the tables below from the merged coverage data, and fails when a point is
@@ -304,17 +313,17 @@ objects that the model finds meet the rule. The rules are listed below.
 The check prints one ``case`` line per pattern with the data BCN and cycle of
 its first crossing and the clusters and jets of that crossing's frame.
 
-Random crossings follow, with a CRC error on LOCK_BAD consecutive frames of
-one lane (loss of lock and relock), and single marker, crossing-number and
-CRC errors on three other lanes. These five lanes are spread over the lanes
-that carry core towers under the tower map, leaving out the disabled lane,
-and a build with fewer such lanes adds the other lanes whose 27 slots all
-hold towers. A slip of three words on a lane at the largest skew leaves that
-lane late, so that every read finds its frame half received, until its frames
-are lost for six crossings and resume at the skew before the slip. Two
-accepts are timed so that their three-crossing windows cross the 512-row wrap
-of the latency buffer. Accepts also arrive at random throughout. The reference model checks every output
-frame and event.
+Random crossings follow, with a CRC error on LOCK_BAD consecutive frames of one
+lane (loss of lock and relock), and single marker, crossing-number and CRC
+errors on three other lanes. These five lanes are spread over the lanes that
+carry core towers under the tower map, leaving out the disabled lane, and a
+build with fewer such lanes adds the other lanes whose 27 slots all hold towers.
+A slip of three words on a lane at the largest skew leaves that lane late, so
+that every read finds its frame half received, until its frames are lost for six
+crossings and resume at the skew before the slip. Two accepts are timed so that
+their three-crossing windows cross the 512-row wrap of the latency buffer.
+Accepts also arrive at random throughout. The reference model checks every
+output frame and event.
 
 The stimulus leaves no lane counter to chance, so the testbench expects all
 five counters of every lane exactly. They are read long after the last lane
@@ -571,15 +580,15 @@ word returned the stored word as PRDATA. The register bridge now clears PRDATA
 on every write, and the test passes.
 
 The resets of one clock domain alone are driven by the three tests below, each
-on the small build with the free ``pclk_i`` (7,330 ps against 2,778 ps). The
-two core reset tests log the setup cycle of every transfer in apb.log. A watch of the testbench
-checks ``out_valid_o``, ``ro_tvalid_o`` and ``busy_o`` at both edges of
-``clk_i`` during every core reset, so from half a cycle after the assertion,
-and fails any readout word offered while ``ro_tready_i`` is high. Another
-watch on ``pclk_i`` requires PSLVERR, PRDATA 0 and at most eight wait states
-of every access whose setup phase and access phase lie in a core reset. The
-reference model checks the same bound from apb.log and compares the first read
-after an abandoned write with the value before and after that write.
+on the small build with the free ``pclk_i`` (7,330 ps against 2,778 ps). The two
+core reset tests log the setup cycle of every transfer in apb.log. A watch of
+the testbench checks ``out_valid_o``, ``ro_tvalid_o`` and ``busy_o`` at both
+edges of ``clk_i`` during every core reset, so from half a cycle after the
+assertion, and fails any readout word offered while ``ro_tready_i`` is high.
+Another watch on ``pclk_i`` requires PSLVERR, PRDATA 0 and at most eight wait
+states of every access whose setup phase and access phase lie in a core reset.
+The reference model checks the same bound from apb.log and compares the first
+read after an abandoned write with the value before and after that write.
 
 .. table:: Reset tests
 
@@ -894,6 +903,10 @@ not reached ``dbk_pkg``.
    ========================  ========  ========  ======  ===========  ==============================
    ``unit-egamma_e8p12``     8         12        9       16           Finder of ``tb_egamma``
    ``unit-egamma_e12p8``     12        8         9       16           Finder of ``tb_egamma``
+   ``unit-tau_e8p12``        8         12        9       16           Finder of ``tb_egamma``,
+                                                                        total layer
+   ``unit-tau_e12p8``        12        8         9       16           Finder of ``tb_egamma``,
+                                                                        total layer
    ``unit-jet_e8p12``        8         12        9       16           ``jet_model_pkg``
    ``unit-jet_e12p8``        12        8         7       16           ``jet_model_pkg``
    ``unit-esums_e8p12``      8         12        9       16           Sums of ``tb_esums``
@@ -949,11 +962,13 @@ given below.
                                                               28x2 to 12
    ========================  ========  ========  ===========  ===================================================
 
-Every test passed with ``SEED=1``, with the figures below. Each model was
-built alone by ``make build/unit/<test>/Vtb MODEL_JOBS=1`` at low priority on
-the shared machine beside layouts, with no compiler cache, and the run time is
-that of ``make unit-<test>``. The edge counts are the objects checked in the
-first row, last row, first column and last column of the core.
+The e/gamma, jet and energy-sum tests and the sorter tests at other sizes passed
+with ``SEED=1``, with the figures below. The table predates the two tau tests at
+these sizes, which are not in it. Each model was built alone by
+``make build/unit/<test>/Vtb MODEL_JOBS=1`` at low priority on the shared
+machine beside layouts, with no compiler cache, and the run time is that of
+``make unit-<test>``. The edge counts are the objects checked in the first row,
+last row, first column and last column of the core.
 
 .. table:: Results of the tests at other build sizes (SEED=1)
 
@@ -1022,11 +1037,11 @@ The rules of the tau cases are listed below.
                      taus reported
    ================  ==================================================================
 
-The case runs write EG_HAD_FRACTION 255, JET_SEED_THRESHOLD 0x7FFF, TAU_ISO_FRACTION
-40, L1_LATENCY 16 and windows of PRE 1 and POST 1 in IDLE, then start a run with
-accepts at one in 12 crossings and a sink ready in 60 % of the cycles. The jet
-threshold keeps jets out, so that a saturated halo tower can leave the tau as
-the only saturated object. The tests are listed below.
+The case runs write EG_HAD_FRACTION 255, JET_SEED_THRESHOLD 0x7FFF,
+TAU_ISO_FRACTION 40, L1_LATENCY 16 and windows of PRE 1 and POST 1 in IDLE, then
+start a run with accepts at one in 12 crossings and a sink ready in 60 % of the
+cycles. The jet threshold keeps jets out, so that a saturated halo tower can
+leave the tau as the only saturated object. The tests are listed below.
 
 .. table:: Tau finder tests
 
@@ -1105,15 +1120,15 @@ ring of 300 must be isolated and one of 301 not. Each refused value would fail
 at least one of them.
 
 ``top-tau_burst`` drives the burst pattern of finding T1 (Dubreka-CJT Design
-Review, section 1) at the default build. After the start of a run, accepts arrive in eight
-consecutive crossings starting at crossings 128k for k = 0 to 7, and none after
-them until crossing 2,560, with L1_LATENCY 16, windows of PRE 1 and POST 1 (70
-words per event) and the sink ready in a random half of the cycles. The
-testbench requires 64 events for the 64 accepts, ``busy_o`` low throughout and
-RO_LOST 0, reads RO_STATUS throughout against its occupancy count as the soaks
-do (section 7), and reports the peak occupancy and the longest time from the
-first accept of a burst to the last word of its eighth event. The reference
-model compares every event and record.
+Review, section 1) at the default build. After the start of a run, accepts
+arrive in eight consecutive crossings starting at crossings 128k for k = 0 to 7,
+and none after them until crossing 2,560, with L1_LATENCY 16, windows of PRE 1
+and POST 1 (70 words per event) and the sink ready in a random half of the
+cycles. The testbench requires 64 events for the 64 accepts, ``busy_o`` low
+throughout and RO_LOST 0, reads RO_STATUS throughout against its occupancy count
+as the soaks do (section 7), and reports the peak occupancy and the longest time
+from the first accept of a burst to the last word of its eighth event. The
+reference model compares every event and record.
 
 The tau tests were run with ``SEED=1`` on the design and reference model of
 commit 899e87b, with the results below.
@@ -1146,8 +1161,8 @@ commit 899e87b, with the results below.
 The eight small-build tests also pass at ``SEED=2`` and ``SEED=3``, and the
 three default-build tests at ``SEED=2``, where the longest burst took 1,161
 cycles. The eight small-build tests take under a second of simulation each, and
-the three default-build tests 10 s (``top-tau_full``), 12 s (``top-tau_cases``) and
-33 s (``top-tau_burst``) with their model checks.
+the three default-build tests 10 s (``top-tau_full``), 12 s (``top-tau_cases``)
+and 33 s (``top-tau_burst``) with their model checks.
 
 10. Results
 ===========
@@ -1165,8 +1180,11 @@ commit e58c62c with ``SEED=1``, with the make target named in the first column.
                         749), 61 of 61 cover points hit
    ===================  ==================================================================
 
-The results of the three timing tests are given in section 6, and those of
-``top-relock_lower`` in the Dubreka-CJT Top-Level Testbench, section 6.
+These figures predate the tau finder. The 11 top-level and four unit tests
+of the tau finder, the 18 cover points of section 3.3 and
+``cp_pslverr_tau_run`` were not part of that run. The results of the crossing
+timing tests are given in section 6, and the runs of ``top-relock_lower`` at
+other seeds in the Dubreka-CJT Top-Level Testbench, section 6.
 
 11. Open Items
 ==============
