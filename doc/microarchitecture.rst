@@ -199,7 +199,9 @@ crossing arrived inside its window.
 The budget below gives the cycle after T0 at which each stage ends in the
 default build as built. Each pipeline stage holds one carry-propagate add of up
 to 32 bits, one multiplier, or two compare-select levels. The first output word
-leaves at T0+32, 13 cycles inside the 45 cycles that the specification allows.
+leaves at T0+32 in the default build (make top-smoke) and at T0+22 in the small
+build (make top-small), the same for every crossing and inside the 45 cycles
+that the specification allows.
 
 .. table:: Latency budget
 
@@ -217,34 +219,32 @@ leaves at T0+32, 13 cycles inside the 45 cycles that the specification allows.
    First output word                               T0+32
    ==============================================  =========
 
-The cycles were read from the top-level simulation (make top-smoke) before
-the tau finder was added, and the sorter rows follow from the sorter latency of
-section 7.3. With the taus in, make top-smoke again measures the first output
-word at T0+32. The tau rows equal the cluster rows, because assertions in
-``dbk_top`` require the tau batches and the tau list to be valid in exactly the
-cycles of the cluster ones. ``dbk_top`` derives OUT_START_DELAY from constants
-that each unit package defines in cycles after ``rows_first``, and from the
-sorter latencies. The constants are given in the table below.
+The stage cycles were read from the top-level simulation (make top-smoke)
+before the tau finder was added, and the sorter rows follow from the sorter
+latency of section 7.3. The tau finder and its sorter are the cluster pipeline
+at the other layer, so the tau rows equal the cluster rows. Assertions in
+``dbk_top``, checked in every top-level test, require the tau batches and the
+tau list to be valid in exactly the cycles of the cluster ones. ``dbk_top``
+derives OUT_START_DELAY from constants that each unit package defines in
+cycles after ``rows_first``, and from the sorter latencies. The constants are
+given in the table below.
 
 .. table:: Unit timing constants
 
    ============================  ================  ==================================
    Constant                      Package           Cycle after ``rows_first``
    ============================  ================  ==================================
-   EG_LAST_BATCH_DELAY           dbk_egamma_pkg    Last cluster batch
+   EG_LAST_BATCH_DELAY           dbk_egamma_pkg    Last cluster and tau batch
    JET_LAST_BATCH_DELAY          dbk_jet_pkg       Last jet batch
    ESUMS_DONE_DELAY              dbk_esums_pkg     ``sums_valid_o``
    ============================  ================  ==================================
 
 The formatter must hold every result three cycles before word 0 (section 5), so
-OUT_START_DELAY is the latest result plus 3. The latest result is the cluster
-list in the default build and the sums in the small build, which gives 27
-cycles after ``rows_first`` in the default build and 17 in the small build.
-The tau finder and its sorter are the cluster pipeline at the other layer, so
-the tau list shares the delay of the cluster list and adds no term to
-OUT_START_DELAY. The assertions in ``dbk_top`` that hold the tau batches and
-list to the cluster cycles are checked in every top-level test, so the latency
-is the same with the taus at every build.
+OUT_START_DELAY is the latest result plus 3. The latest results are the
+cluster and tau lists in the default build and the sums in the small build,
+which gives 27 cycles after ``rows_first`` in the default build and 17 in the
+small build. The tau list shares the delay of the cluster list, so it adds no
+term to OUT_START_DELAY.
 
 ``dbk_esums`` sums the towers of a core row group in ESUMS_ROW_STAGES register
 stages and the jet batches in ESUMS_HT_STAGES stages, both in
@@ -296,9 +296,9 @@ leaves exactly then.
 ``rows_first`` in a four-entry queue, an instance of the common flip-flop FIFO
 cell ``dbk_fifo``. A pulse delay line of START_DELAY - 2 cycles marks the load
 cycle L, in which the captured jet, cluster and tau lists and the sums are
-assembled into the 28-word record register. The record register drives
-``rec_o`` and is read by the word sequencer, which produces words 0 to 7 of all
-four lanes in cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each lane is
+assembled into the 28-word record register. The record register drives ``rec_o``
+and is read by the word sequencer, which produces words 0 to 7 of all four lanes
+in cycles L + 1 to L + 8 and the CRC word in L + 9. The CRC of each lane is
 updated by one 64-bit parallel step per word. Each CRC bit is the XOR of a
 constant set of data and state bits, and the package builds these tap matrices
 from the polynomial at elaboration. The lane receivers use the same function.
@@ -504,13 +504,11 @@ nodes times comparators per node for each tree level.
    ========  ========  ==========  ============  ================  ===========  ======  =======
 
 The stages column is also the sorter latency in cycles. The default build keeps
-16 objects and the small build 8. The first output word leaves 32 cycles
-after T0 in the default build (make top-smoke) and 22 in the small build
-(make top-small), the same for every crossing. A default-build merge
-node of two 16-entry lists has 16 selecting comparators and 32 in four
-half-cleaner levels, and a node of two 8-entry lists has the 32 half-cleaner
-comparators only. ``make unit-sorter`` prints the levels, comparators and
-latency of every shape it tests.
+16 objects and the small build 8. A default-build merge node of two 16-entry
+lists has 16 selecting comparators and 32 in four half-cleaner levels, and a
+node of two 8-entry lists has the 32 half-cleaner comparators only.
+``make unit-sorter`` prints the levels, comparators and latency of every shape
+it tests.
 
 The jet and cluster instances of the default build were synthesized in the
 whole build and timed alone with the input and output budgets of the block
@@ -690,11 +688,11 @@ At most one seed lands in a 2x2 tile, so ``dbk_egamma_tile`` builds each field
 of a tile (seed flag, saturation, hadronic and ring sums, row and column inside
 the tile) as a one-hot AND-OR over its four positions. It also selects the four
 2x2 sums that contain the seed and takes their maximum as the cluster energy.
-The two fraction products (EG_HAD_FRACTION and EG_ISO_FRACTION times the
-cluster energy) and the two comparisons against 128 times the hadronic and ring
-sums are therefore formed once per tile, which gives 2 x EG_BATCH multipliers
-(64 in the default build). A tile without a seed carries zeros and leaves as
-the all-zero object.
+The two fraction products (EG_HAD_FRACTION and EG_ISO_FRACTION times the cluster
+energy) and the two comparisons against 128 times the hadronic and ring sums are
+therefore formed once per tile, which gives 2 x EG_BATCH multipliers (64 in the
+default build) in the electron/photon finder. A tile without a seed carries
+zeros and leaves as the all-zero object.
 
 10.3 Timing
 -----------
@@ -767,6 +765,7 @@ differences are listed in the table below.
    Pair and cluster sums   11 and 12 bits               12 and 13 bits
    Saturation flag         EM value of 1023 in the 3x3  Either layer 1023 in the 3x3
    Hadronic sum and veto   Built                        Not built
+   Fraction multipliers    2 x EG_BATCH                 EG_BATCH (isolation only)
    Registers               EG_SEED_THRESHOLD,           TAU_SEED_THRESHOLD,
                            EG_HAD_FRACTION,             TAU_ISO_FRACTION
                            EG_ISO_FRACTION
