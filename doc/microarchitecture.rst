@@ -402,8 +402,11 @@ one in the header register, and the slot count of RO_STATUS includes both.
 
 The rates below were measured by ``make unit-readout`` (seed 1). A pair of
 events counts when the second accept was taken no later than the first word
-of the first event. The test fails on any idle cycle inside such a pair while
-the sink is always ready, and the rate is the mean spacing of the last words.
+of the first event, and the rate is the mean spacing of the last words. With
+the sink always ready, the test fails on any idle cycle inside such a pair, on
+last words that are not exactly the length of the second event apart and on a
+mean other than the figure in the table. At any sink, it fails on a cycle with
+the sink ready and no word inside an event or inside such a pair.
 
 .. table:: Readout rate
 
@@ -412,9 +415,9 @@ the sink is always ready, and the rate is the mean spacing of the last words.
                        always ready     ready half the
                                         cycles
    ===========  =====  ===============  ===============  =================
-   1 crossing   30     30 (383 pairs)   59 (44 pairs)    make unit-readout
-   2 crossings  50     50 (130 pairs)   98 (53 pairs)    make unit-readout
-   3 crossings  70     70 (402 pairs)   140 (568 pairs)  make unit-readout
+   1 crossing   30     30 (536 pairs)   59 (60 pairs)    make unit-readout
+   2 crossings  50     50 (216 pairs)   97 (71 pairs)    make unit-readout
+   3 crossings  70     70 (514 pairs)   139 (589 pairs)  make unit-readout
    ===========  =====  ===============  ===============  =================
 
 With eight accepts in consecutive crossings every 128 crossings, 3-crossing

@@ -22,6 +22,16 @@ module tb_readout;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int WINDOW_SPAN = 2;
 
+  // Event layout and back-to-back cycles per event, sink always ready
+  localparam int HEADER_WORDS = 2;
+  localparam int BASE_WORDS = 20;
+  localparam int TAU_WORDS = 8;
+  localparam int FULL_WORDS = BASE_WORDS + TAU_WORDS;
+  localparam int TAU_SAT_BIT = 6;
+  localparam int TABLE_CYCLES[1:3] = '{30, 50, 70};
+  localparam int L1_LOW = 16;
+  localparam int L1_HIGH = 500;
+
   typedef enum int {
     ACC_NONE,
     ACC_TARGET,
@@ -52,6 +62,7 @@ module tb_readout;
     int                  last_cycle;
     int                  idle_mark;
     int                  not_ready_mark;
+    int                  wasted_mark;
     sink_mode_e          sink;
   } event_t;
 
@@ -59,6 +70,9 @@ module tb_readout;
     int cycle;
     int xing;
   } due_t;
+
+  // Events by PRE and POST
+  typedef int counts_t[0:WINDOW_SPAN][0:WINDOW_SPAN];
 
   // --------------------------------------------------------------------------
   // Clock and DUT
@@ -108,12 +122,60 @@ module tb_readout;
   // --------------------------------------------------------------------------
   // Crossing contents
   // --------------------------------------------------------------------------
+  // Tau lists by crossing: empty, all N slots filled, or arbitrary words
+  typedef enum int {
+    TAUS_EMPTY,
+    TAUS_FULL,
+    TAUS_MIXED
+  } tau_kind_e;
+
+  function automatic tau_kind_e tau_kind(input int x);
+    unique case (x % 4)
+      0:       return TAUS_EMPTY;
+      1:       return TAUS_FULL;
+      default: return TAUS_MIXED;
+    endcase
+  endfunction
+
+  // In a full list, half of the crossings carry one saturated tau
+  function automatic logic [31:0] tau_object(input int x, input int i);
+    logic sat;
+    sat = ((x / 4) % 2 == 0) && (i == (x / 8) % NUM_OBJECTS);
+    return {4'h0, 1'b1, 1'(i % 2), sat, 4'(i % CORE_ETA), 5'(i % CORE_PHI), 16'(16 * x + i)};
+  endfunction
+
+  function automatic logic tau_sat(input int x);
+    logic sat;
+    sat = 1'b0;
+    if (tau_kind(x) == TAUS_FULL) begin
+      for (int i = 0; i < NUM_OBJECTS; i++) begin
+        sat |= tau_object(x, i) >> 25;
+      end
+    end
+    return sat;
+  endfunction
+
   function automatic logic [WORD_W-1:0] record_word(input int x, input int w);
-    logic [31:0] mix;
+    logic [      31:0] mix;
+    logic [WORD_W-1:0] taus;
+    int                slot;
     if (w == 0) begin
       return {11'h0, SEQ_W'(x % ROWS), 32'(x / ORBIT_XINGS + 7), 12'(x % ORBIT_XINGS)};
     end
     mix = 32'(x) * 32'h9E37_79B1 + 32'(w) * 32'h85EB_CA6B;
+    if (tau_kind(x) != TAUS_MIXED && w == BASE_WORDS - 1) begin
+      mix[TAU_SAT_BIT] = tau_sat(x);
+    end
+    if (tau_kind(x) != TAUS_MIXED && w >= BASE_WORDS) begin
+      taus = '0;
+      for (int h = 0; h < 2; h++) begin
+        slot = 2 * (w - BASE_WORDS) + h;
+        if (tau_kind(x) == TAUS_FULL && slot < NUM_OBJECTS) begin
+          taus[32*h+:32] = tau_object(x, slot);
+        end
+      end
+      return taus;
+    end
     return {32'(x), 8'(w), mix[23:0]};
   endfunction
 
@@ -186,6 +248,7 @@ module tb_readout;
   // Rate of events queued behind each other, by window length
   int                       idle_total = 0;
   int                       not_ready_total = 0;
+  int                       wasted_total = 0;
   bit                       have_previous = 1'b0;
   event_t                   previous;
   int                       ready_pairs                   [1:MAX_WINDOW];
@@ -204,6 +267,11 @@ module tb_readout;
   int                       cut_records = 0;
   int                       saturated_takes = 0;
   int                       status_reads = 0;
+  int                       tau_empty_events = 0;
+  int                       tau_full_events = 0;
+  int                       tau_sat_events = 0;
+  counts_t                  low_events;
+  counts_t                  high_events;
 
   task automatic fail(input string what);
     errors++;
@@ -217,10 +285,10 @@ module tb_readout;
   function automatic void locate(input event_t e, input int index, output int record,
                                  output int word);
     int offset;
-    offset = index - EVENT_HEADER_WORDS;
+    offset = index - HEADER_WORDS;
     record = 0;
-    while (offset >= ((record == e.pre) ? RECORD_WORDS : REC_BASE_WORDS)) begin
-      offset -= (record == e.pre) ? RECORD_WORDS : REC_BASE_WORDS;
+    while (offset >= ((record == e.pre) ? FULL_WORDS : BASE_WORDS)) begin
+      offset -= (record == e.pre) ? FULL_WORDS : BASE_WORDS;
       record++;
     end
     word = offset;
@@ -244,7 +312,7 @@ module tb_readout;
   function automatic logic [WORD_W-1:0] undefined_bits(input event_t e, input int index);
     int record;
     int word;
-    if (index < EVENT_HEADER_WORDS) begin
+    if (index < HEADER_WORDS) begin
       if (!e.cut[e.pre]) begin
         return '0;
       end
@@ -255,7 +323,7 @@ module tb_readout;
   endfunction
 
   function automatic int event_words(input event_t e);
-    return EVENT_HEADER_WORDS + REC_BASE_WORDS * (e.pre + e.post + 1) + REC_TAU_WORDS;
+    return HEADER_WORDS + BASE_WORDS * (e.pre + e.post + 1) + TAU_WORDS;
   endfunction
 
   // An event is queued behind the one before when its accept was taken no
@@ -264,10 +332,12 @@ module tb_readout;
   // event queued behind it may go without a word.
   task automatic measure_rate(input event_t e);
     int length;
+    int words;
     int spacing;
     bit queued;
     bit ready;
     length = e.pre + e.post + 1;
+    words  = event_words(e);
     if (not_ready_total == e.not_ready_mark && idle_total != e.idle_mark) begin
       fail($sformatf(
            "event %0d: %0d idle cycles inside the event with the sink always ready",
@@ -275,10 +345,25 @@ module tb_readout;
            idle_total - e.idle_mark
            ));
     end
+    if (wasted_total != e.wasted_mark) begin
+      fail($sformatf(
+           "event %0d: %0d cycles with the sink ready and no word inside the event",
+           e.event_num,
+           wasted_total - e.wasted_mark
+           ));
+    end
     if (have_previous) begin
       queued  = (e.accept_cycle <= previous.first_cycle);
       ready   = (not_ready_total == previous.not_ready_mark);
       spacing = e.last_cycle - previous.last_cycle;
+      if (queued && wasted_total != previous.wasted_mark) begin
+        fail($sformatf(
+             "events %0d and %0d: %0d cycles with the sink ready and no word back to back",
+             previous.event_num,
+             e.event_num,
+             wasted_total - previous.wasted_mark
+             ));
+      end
       if (queued && ready) begin
         if (idle_total != previous.idle_mark) begin
           fail($sformatf(
@@ -286,6 +371,15 @@ module tb_readout;
                previous.event_num,
                e.event_num,
                idle_total - previous.idle_mark
+               ));
+        end
+        if (spacing != words) begin
+          fail($sformatf(
+               "events %0d and %0d: last words %0d cycles apart, expected %0d",
+               previous.event_num,
+               e.event_num,
+               spacing,
+               words
                ));
         end
         if (previous.pre + previous.post + 1 == length) begin
@@ -349,6 +443,7 @@ module tb_readout;
       busy_cycles += int'(busy);
       idle_total += int'(!tvalid);
       not_ready_total += int'(!tready);
+      wasted_total += int'(tready && !tvalid);
 
       // Words leave first, so a slot freed in this cycle serves an accept below
       if (tvalid && tready) begin
@@ -376,6 +471,7 @@ module tb_readout;
             expected[0].first_cycle    = cycle;
             expected[0].idle_mark      = idle_total;
             expected[0].not_ready_mark = not_ready_total;
+            expected[0].wasted_mark    = wasted_total;
             expected[0].sink           = sink_mode;
           end
           words_checked++;
@@ -400,7 +496,8 @@ module tb_readout;
         bit spaced;
         spaced = (acc_taken_at < 0) || (cycle - acc_taken_at >= CROSSING_CYCLES);
         if (outstanding < SLOTS && spaced) begin
-          event_t e;
+          event_t    e;
+          tau_kind_e kind;
           e.event_num = acc_event;
           e.t         = acc_xing - cfg_l1;
           e.pre       = cfg_pre;
@@ -412,6 +509,20 @@ module tb_readout;
           e.cut          = '0;
           e.accept_xing  = acc_xing;
           e.accept_cycle = cycle;
+          kind           = tau_kind(e.t);
+          unique case (kind)
+            TAUS_EMPTY: tau_empty_events++;
+            TAUS_FULL: begin
+              tau_full_events++;
+              tau_sat_events += int'(tau_sat(e.t));
+            end
+            default: ;
+          endcase
+          if (cfg_l1 == L1_LOW) begin
+            low_events[e.pre][e.post]++;
+          end else if (cfg_l1 == L1_HIGH) begin
+            high_events[e.pre][e.post]++;
+          end
           if ((e.t - e.pre) / ROWS != (e.t + e.post) / ROWS) begin
             wrap_windows++;
           end
@@ -825,6 +936,27 @@ module tb_readout;
     end
   endtask
 
+  // Every window at the smallest latency with the latest record write and at
+  // the largest with the earliest, sink always then half ready
+  task automatic window_limits();
+    for (int high = 0; high <= 1; high++) begin
+      record_delay = high ? RECORD_DELAY - 4 : RECORD_DELAY + 4;
+      for (int pre = 0; pre <= WINDOW_SPAN; pre++) begin
+        for (int post = 0; pre + post <= WINDOW_SPAN; post++) begin
+          configure(high ? L1_HIGH : L1_LOW, pre, post);
+          acc_mode   = ACC_RATE;
+          acc_period = 2;
+          sink_mode  = SINK_ALWAYS;
+          run_crossings(60);
+          sink_mode = SINK_HALF;
+          run_crossings(60);
+          drain();
+        end
+      end
+    end
+    record_delay = RECORD_DELAY;
+  endtask
+
   // --------------------------------------------------------------------------
   // Main sequence
   // --------------------------------------------------------------------------
@@ -835,6 +967,15 @@ module tb_readout;
     for (int r = 0; r < ROWS; r++) begin
       row_xing[r] = -ROWS;
       row_cut[r]  = -ROWS;
+    end
+
+    if ($bits(record_t) != WORD_W * FULL_WORDS) begin
+      fail($sformatf("record of %0d bits, expected %0d words", $bits(record_t), FULL_WORDS));
+    end
+    for (int length = 1; length <= MAX_WINDOW; length++) begin
+      if (HEADER_WORDS + BASE_WORDS * length + TAU_WORDS != TABLE_CYCLES[length]) begin
+        fail($sformatf("%0d-crossing event length and rate table disagree", length));
+      end
     end
 
     wait (rst_n === 1'b1 && cycle > 8);
@@ -871,7 +1012,7 @@ module tb_readout;
 
     // Smallest latency with POST = 2 and the latest record write, sink always ready
     record_delay = RECORD_DELAY + 4;
-    configure(16, 0, 2);
+    configure(L1_LOW, 0, 2);
     acc_mode   = ACC_RATE;
     acc_period = 6;
     sink_mode  = SINK_ALWAYS;
@@ -880,7 +1021,7 @@ module tb_readout;
 
     // Largest latency with PRE = 2 and an early record write, windows across the row wrap
     record_delay = RECORD_DELAY - 4;
-    configure(500, 2, 0);
+    configure(L1_HIGH, 2, 0);
     acc_mode   = ACC_RATE;
     acc_period = 8;
     sink_mode  = SINK_HALF;
@@ -888,6 +1029,7 @@ module tb_readout;
     drain();
 
     back_to_back();
+    window_limits();
 
     // Full derandomizer, drops while busy, recovery
     record_delay = RECORD_DELAY;
@@ -1012,7 +1154,27 @@ module tb_readout;
         fail($sformatf("%0d back-to-back pairs of %0d-crossing windows", ready_pairs[length], length
              ));
       end
+      if (ready_cycles[length] != TABLE_CYCLES[length] * ready_pairs[length]) begin
+        fail($sformatf(
+             "%0d-crossing windows: %0d cycles over %0d pairs, expected %0d per event",
+             length,
+             ready_cycles[length],
+             ready_pairs[length],
+             TABLE_CYCLES[length]
+             ));
+      end
     end
+    for (int pre = 0; pre <= WINDOW_SPAN; pre++) begin
+      for (int post = 0; pre + post <= WINDOW_SPAN; post++) begin
+        $display("PRE %0d POST %0d: %0d events at L1_LATENCY %0d, %0d at %0d", pre, post,
+                 low_events[pre][post], L1_LOW, high_events[pre][post], L1_HIGH);
+        if (low_events[pre][post] < 10 || high_events[pre][post] < 10) begin
+          fail($sformatf("PRE %0d POST %0d: too few events at the latency limits", pre, post));
+        end
+      end
+    end
+    $display("events of crossings with an empty tau list %0d, a full list %0d, a saturated tau %0d",
+             tau_empty_events, tau_full_events, tau_sat_events);
     $display("peak bursts of eight events, sink half ready: %0d, mean %0d cycles, longest %0d",
              bursts, (bursts == 0) ? 0 : burst_cycles / bursts, burst_longest);
     $display("same-cycle frees %0d, late frees %0d, windows across the wrap %0d", same_cycle_frees,
@@ -1026,7 +1188,8 @@ module tb_readout;
              saturated_takes, status_reads);
     if (same_cycle_frees == 0 || late_frees == 0 || wrap_windows == 0 || copy_collisions == 0 ||
         clears_with_count == 0 || close_takes == 0 || cut_records == 0 || saturated_takes == 0 ||
-        status_reads != SLOTS + 1 || bursts == 0) begin
+        status_reads != SLOTS + 1 || bursts == 0 || tau_empty_events == 0 ||
+        tau_full_events == 0 || tau_sat_events == 0 || tau_sat_events == tau_full_events) begin
       fail("a directed case was never reached");
     end
     if (errors == 0) begin
