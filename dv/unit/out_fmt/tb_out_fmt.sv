@@ -102,6 +102,9 @@ module tb_out_fmt;
   int                           errors = 0;
   int                           frames_checked = 0;
   int                           records_checked = 0;
+  int                           full_lists = 0;
+  int                           empty_lists = 0;
+  int                           tau_sat_only = 0;
 
   function automatic obj_t random_object();
     obj_t object;
@@ -119,15 +122,30 @@ module tb_out_fmt;
     return object;
   endfunction
 
+  // Valid, not saturated, and different in every field from its neighbours
+  function automatic obj_t distinct_object(input int i, input int kind);
+    obj_t object;
+    object       = '0;
+    object.et    = 16'(16'hF000 - 16'(256 * kind) - 16'(i));
+    object.phi   = OBJ_PHI_W'((i + kind) % CORE_PHI);
+    object.eta   = OBJ_ETA_W'((NUM_OBJECTS - 1 - i) % CORE_ETA);
+    object.iso   = (kind != 1) && (i % 2 == 0);
+    object.valid = 1'b1;
+    return object;
+  endfunction
+
   // Crossings 3 to 8: every field at its largest value, every field clear,
   // then the last lane and the last cluster alone, the first jet alone, the
-  // last tau alone and saturated, and the first tau alone and not saturated
+  // last tau alone and saturated, and the first tau alone and not saturated.
+  // Crossings 9 to 11: N distinct taus beside saturated jets and clusters, N
+  // distinct taus with one saturated in the middle, and no tau beside full
+  // jet and cluster lists.
   function automatic void directed_crossing(input int n);
     obj_t full;
     full          = '1;
     full.phi      = OBJ_PHI_W'(CORE_PHI - 1);
     full.eta      = OBJ_ETA_W'(CORE_ETA - 1);
-    if (n < 3 || n > 8) begin
+    if (n < 3 || n > 11) begin
       return;
     end
     x_sums[n] = (n == 3) ? '1 : '0;
@@ -156,6 +174,19 @@ module tb_out_fmt;
     if (n >= 5) begin
       x_egs[n][NUM_OBJECTS-1].sat = (n == 5);
       x_jets[n][0].sat            = (n == 6);
+    end
+    if (n >= 9) begin
+      for (int i = 0; i < NUM_OBJECTS; i++) begin
+        x_taus[n][i]     = distinct_object(i, 3);
+        x_jets[n][i]     = distinct_object(i, 1);
+        x_egs[n][i]      = distinct_object(i, 2);
+        x_taus[n][i].sat = (n == 10) && (i == NUM_OBJECTS / 2);
+        x_jets[n][i].sat = (n == 9) && (i == NUM_OBJECTS - 1);
+        x_egs[n][i].sat  = (n == 9) && (i == 0);
+      end
+      if (n == 11) begin
+        x_taus[n] = '0;
+      end
     end
   endfunction
 
@@ -375,6 +406,25 @@ module tb_out_fmt;
   // --------------------------------------------------------------------------
   // Checker
   // --------------------------------------------------------------------------
+  function automatic void count_taus(input int n);
+    int valid_taus;
+    bit other_sat;
+    valid_taus = 0;
+    other_sat  = x_sums[n].et_sat | x_sums[n].ht_sat | x_sums[n].ex_sat | x_sums[n].ey_sat;
+    for (int i = 0; i < NUM_OBJECTS; i++) begin
+      valid_taus += int'(x_taus[n][i].valid);
+      other_sat |= x_jets[n][i].sat | x_egs[n][i].sat;
+    end
+    full_lists += int'(valid_taus == NUM_OBJECTS);
+    empty_lists += int'(x_taus[n] == '0);
+    for (int i = 0; i < NUM_OBJECTS; i++) begin
+      if (x_taus[n][i].sat && !other_sat) begin
+        tau_sat_only++;
+        break;
+      end
+    end
+  endfunction
+
   int     next_frame = 0;
   int     next_record = 0;
   int     frame_xing = -1;
@@ -471,6 +521,7 @@ module tb_out_fmt;
             end
           end
           records_checked++;
+          count_taus(next_record);
           next_record++;
         end
       end
@@ -514,6 +565,11 @@ module tb_out_fmt;
     end
     if (records_checked != expected_records) begin
       fail($sformatf("%0d records seen, %0d expected", records_checked, expected_records));
+    end
+    $display("records with N taus %0d, with no tau %0d, with only a tau saturated %0d", full_lists,
+             empty_lists, tau_sat_only);
+    if (full_lists == 0 || empty_lists == 0 || tau_sat_only == 0) begin
+      fail("a tau list case was never compared");
     end
     $display("frames checked %0d, records checked %0d, errors %0d", frames_checked,
              records_checked, errors);
