@@ -822,8 +822,9 @@ class Checker:
                     raise LogError(f"{CASE_LOG} holds {len(cases)} cases, meta.txt "
                                    f"{self.logs.meta[CASE_META]}")
                 self.directed = CaseCheck(self.build, cases)
-            elif self.logs.meta.get("test", "").startswith("corners"):
-                raise LogError(f"the corner scenario wrote no {CASE_META} line to meta.txt")
+            elif self.logs.meta.get("test", "").startswith(("corners", "tau_")) \
+                    and self.logs.meta.get("test") != "tau_burst":
+                raise LogError(f"the case scenario wrote no {CASE_META} line to meta.txt")
         except (LogError, ValueError, OSError) as error:
             self.failures.append(str(error))
             return self.report(None, None, None)
