@@ -1107,6 +1107,13 @@ hold a valid tau of E_T 0xFFFF with its sat bit. For ``sat_tau_only`` word 19 of
 crossing t must be exactly bit 6. A sat case that no event reads out fails the
 test.
 
+Each accept that a tau test places on a case of its own (the sat and isolation
+cases) raises ``tau_records_min`` in ``meta.txt``, and ``top-tau_burst`` sets it
+to 1. The reference model fails the run unless at least that many compared
+records of crossing t hold a tau in the model, so the tau words of the readout
+cannot pass by being compared only where they are empty. The model also fails a
+tau test other than ``top-tau_burst`` that writes no ``cases`` line.
+
 ``top-tau_registers_small`` reads the reset values of TAU_SEED_THRESHOLD (8)
 and TAU_ISO_FRACTION (32) and writes both in IDLE with every strobe pattern that
 changes one byte or none, reading each back, and the unlisted words 0x011C8 and

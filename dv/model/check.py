@@ -44,6 +44,10 @@ ALIGN_LATENCY_MAX = 34
 # ALIGN_LATENCY change, before the next one
 FOLLOW_META = "follow_min"
 
+# A test that sets tau_records_min needs that many compared records of crossing t
+# whose tau words are not all zero
+TAU_RECORDS_META = "tau_records_min"
+
 # Read of each crossing in flight at an ALIGN_LATENCY copy, as the frames show it:
 # at the old value, at the new one, or none (a lower may leave one crossing unread
 # or cut, Dubreka-CJT Interface, section 5.3). Crossings are read in order, so the
@@ -914,7 +918,12 @@ class Checker:
                   f"{readout.dropped} dropped ({readout.dropped_close} less than a crossing after "
                   f"the last taken), {readout.optional_taken} of "
                   f"{readout.optional} with undecided run state taken, "
-                  f"{readout.events_compared} events, {readout.records_compared} records compared")
+                  f"{readout.events_compared} events, {readout.records_compared} records compared, "
+                  f"{readout.tau_records} of them with a tau")
+            wanted = int(meta.get(TAU_RECORDS_META, "0"))
+            if readout.tau_records < wanted:
+                self.failures.append(f"{readout.tau_records} compared records of crossing t hold "
+                                     f"a tau, at least {wanted} needed")
             print(f"derandom   peak {readout.peak} slots held, {readout.status_checked} "
                   f"RO_STATUS and STATUS reads checked")
             for reason, count in sorted(readout.records_skipped.items()):

@@ -55,6 +55,7 @@ class ReadoutCheck:
         self.dropped_close = 0
         self.events_compared = 0
         self.records_compared = 0
+        self.tau_records = 0
         self.records_skipped = {}
         self.lost_at_reset = 0
         self.cut_at_reset = 0
@@ -264,6 +265,8 @@ class ReadoutCheck:
                 self.skip(f"crossing excluded ({source.excluded})")
                 continue
             self.records_compared += 1
+            if offset == 0 and any(expected[REC_BASE_WORDS:RECORD_WORDS]):
+                self.tau_records += 1
             for word in range(count):
                 if words[base + word] != expected[word]:
                     self.fail(source, f"record of accept {crossing.event} word {word} "

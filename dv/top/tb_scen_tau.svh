@@ -101,6 +101,7 @@ task automatic tau_hold(string name, string rule, int crossings = TAU_HOLD, bit 
     tau_sat_events.push_back(0);
   end
   if (accept) begin
+    tau_records_min++;
     wait_crossings(int'(timing.active.l1_latency) + 4);
     timing.accept_request = 1;
     wait_crossings(crossings);
@@ -644,6 +645,7 @@ task automatic test_tau_burst();
 
   reg_write(READOUT_WINDOW_ADDR, 32'h5);
   reg_write(L1_LATENCY_ADDR, L1_LATENCY_MIN);
+  tau_records_min = 1;
   write_trig(0);
   phy.random_skews();
   start_crossings(256);

@@ -101,6 +101,7 @@ module tb_top;
   int           reset_edges;
   longint       events_at_clear;
   int           follow_min;
+  int           tau_records_min;
   bit           handled;
   bit           test_known;
 
@@ -226,6 +227,7 @@ module tb_top;
     $fdisplay(fd, "end_cycle=%0d", cycle);
     if ($test$plusargs("tower_log")) $fdisplay(fd, "tower_log=1");
     if (follow_min > 0) $fdisplay(fd, "follow_min=%0d", follow_min);
+    if (tau_records_min > 0) $fdisplay(fd, "tau_records_min=%0d", tau_records_min);
     if (scenario.corner_cases > 0) $fdisplay(fd, "cases=%0d", scenario.corner_cases);
     if (gt.latency >= 0) $fdisplay(fd, "latency=%0d", gt.latency);
     else $fdisplay(fd, "latency=none");
