@@ -1067,7 +1067,9 @@ leave the tau as the only saturated object. The tests are listed below.
                                           it
    ``top-tau_iso_small``         small    Seed 400 at (1, 2), cluster 560, ring of 175 in the
                                           core (``iso_equal``) and of 176 (``iso_above``), and
-                                          the same at (0, 5) with the ring in the halo
+                                          the same at (0, 5) with the ring in the halo. Each
+                                          case is held for 24 crossings with one accept whose
+                                          crossing t carries it, and random accepts pause
    ``top-tau_eg_tile_small``     small    One EM tower of 300 (``tower_shared``), and EM 300 at
                                           (2, 4) with a total of 350 at (3, 5), and EM 300 at
                                           (1, 0) with a hadronic 320 at (0, 1)

@@ -356,29 +356,35 @@ endtask
 
 // Isolation at the edge of TAU_ISO_FRACTION (40), with the ring in the core
 // and then in the halo. The ring towers sit next to a 3x3 tower that is
-// larger, so none of them is a seed.
+// larger, so none of them is a seed. Each case gets one accept of its own, so
+// that the iso bit is also compared in the tau words of the readout. Random
+// accepts pause meanwhile to keep the accept rules.
 task automatic tau_iso_cases();
+  bit random_accepts;
+  random_accepts         = timing.accepts_on;
+  timing.accepts_on      = 0;
   tau_params["fraction"] = TAU_CASE_ISO_FRACTION;
   corner_clear();
   tau_tower(1, 2, 400, 0);
   tau_tower(2, 2, 100, 60);
   tau_tower(3, 2, 100, 0);
   tau_tower(3, 3, 0, 75);
-  tau_hold("tau_iso_equal", "iso_equal");
+  tau_hold("tau_iso_equal", "iso_equal", TAU_HOLD, 1);
 
   tau_tower(3, 3, 0, 76);
-  tau_hold("tau_iso_above", "iso_above");
+  tau_hold("tau_iso_above", "iso_above", TAU_HOLD, 1);
 
   corner_clear();
   tau_tower(0, 5, 400, 0);
   tau_tower(1, 5, 60, 100);
   tau_tower(-2, 5, 0, 100);
   tau_tower(-2, 6, 75, 0);
-  tau_hold("tau_iso_halo_equal", "iso_equal");
+  tau_hold("tau_iso_halo_equal", "iso_equal", TAU_HOLD, 1);
 
   tau_tower(-2, 6, 76, 0);
-  tau_hold("tau_iso_halo_above", "iso_above");
+  tau_hold("tau_iso_halo_above", "iso_above", TAU_HOLD, 1);
   tau_params.delete();
+  timing.accepts_on = random_accepts;
 endtask
 
 // A tau and an e/gamma seed in one 2x2 tile
