@@ -678,7 +678,7 @@ task automatic test_tau_burst();
   drain_readout();
   soak_watching = 0;
 
-  // Each burst must be read out before the next one starts
+  // Longest burst, from its first accept to the last word of its last event
   longest = 0;
   for (int burst = 0; burst < TAU_BURSTS; burst++) begin
     if (soak_end_cycles.size() < TAU_BURST_ACCEPTS * (burst + 1)) break;
