@@ -546,6 +546,8 @@ task automatic test_tau_registers();
   reg_expect(TAU_SEED_THRESHOLD_ADDR, 32'h0000_01FF);
   reg_write(TAU_SEED_THRESHOLD_ADDR, 32'h0000_002C, 4'b0001);
   reg_expect(TAU_SEED_THRESHOLD_ADDR, 32'h0000_012C);
+  reg_write(TAU_SEED_THRESHOLD_ADDR, 32'hFFFF_FFFF, 4'b1100);
+  reg_expect(TAU_SEED_THRESHOLD_ADDR, 32'h0000_012C);
   reg_write(TAU_ISO_FRACTION_ADDR, 32'hFFFF_FFFF);
   reg_expect(TAU_ISO_FRACTION_ADDR, 32'h0000_00FF);
   reg_write(TAU_ISO_FRACTION_ADDR, 32'h4000_0040, 4'b1001);
