@@ -591,7 +591,10 @@ task automatic test_tau_registers();
   reg_expect(TAU_ISO_FRACTION_ADDR, 32'd64);
   tau_register_cases("run");
 
-  // STOPPING refuses them too, and the copies in IDLE keep the values
+  // STOPPING refuses them too, and the copies in IDLE keep the values. Random
+  // accepts end first, because one in the crossing of the stop may be taken or
+  // not, and the testbench would wait for its event.
+  timing.accepts_on = 0;
   wait_boundary();
   wait_crossings(2);
   reg_write(CONTROL_ADDR, 32'(1) << CONTROL_STOP_BIT);
@@ -605,7 +608,6 @@ task automatic test_tau_registers();
   reg_expect(TAU_ISO_FRACTION_ADDR, 32'd64);
   wait_boundary();
   wait_crossings(2);
-  timing.accepts_on = 0;
   tau_register_cases("idle");
   corner_clear();
   wait_crossings(2);
