@@ -1173,6 +1173,12 @@ cycles. The eight small-build tests take under a second of simulation each, and
 the three default-build tests 10 s (``top-tau_full``), 12 s (``top-tau_cases``)
 and 33 s (``top-tau_burst``) with their model checks.
 
+After the isolation cases gained their accepts and the readout check its count
+of records with a tau, the eight small-build tests were run again at ``SEED=1``
+and passed, and ``top-tau_registers_small``, ``top-tau_iso_small`` and
+``top-tau_sat_small`` also at ``SEED=2`` and ``SEED=3``. The three default-build
+tests were not run again.
+
 10. Results
 ===========
 
