@@ -36,40 +36,42 @@ def c_value(text):
         return None
 
 
+def stray_define(line):
+    return line.startswith("#define") and not C_MACRO.match(line) and "DBK_REGS_H" not in line
+
+
+def read_constants(path, pattern, convert, unparsed, errors):
+    """Name and value of every line that matches pattern. A line for which
+    unparsed() holds and that does not match is an error."""
+    constants = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = pattern.match(line)
+        if match:
+            value = convert(match.group(2))
+            if value is None:
+                errors.append(f"{path.name}:{number}: value not parsed: {line.strip()}")
+            else:
+                constants[match.group(1)] = value
+        elif unparsed(line):
+            errors.append(f"{path.name}:{number}: line not parsed: {line.strip()}")
+    return constants
+
+
 def main():
     errors = []
 
     # Register package constants and the run-state encoding
-    package = {}
     text = SV_FILES[0].read_text()
     if "endpackage" not in text:
         errors.append(f"{SV_FILES[0].name}: no endpackage, file incomplete")
-    for number, line in enumerate(text.splitlines(), 1):
-        match = SV_PARAM.match(line)
-        if match:
-            value = sv_value(match.group(2))
-            if value is None:
-                errors.append(f"{SV_FILES[0].name}:{number}: value not parsed: {line.strip()}")
-            else:
-                package[match.group(1)] = value
-        elif "localparam" in line:
-            errors.append(f"{SV_FILES[0].name}:{number}: line not parsed: {line.strip()}")
+    package = read_constants(SV_FILES[0], SV_PARAM, sv_value, lambda line: "localparam" in line,
+                             errors)
     for line in SV_FILES[1].read_text().splitlines():
         match = SV_ENUM.match(line)
         if match:
             package[match.group(1)] = sv_value(match.group(2))
 
-    header = {}
-    for number, line in enumerate(HEADER.read_text().splitlines(), 1):
-        match = C_DEFINE.match(line)
-        if match:
-            value = c_value(match.group(2))
-            if value is None:
-                errors.append(f"{HEADER.name}:{number}: value not parsed: {line.strip()}")
-            else:
-                header[match.group(1)] = value
-        elif line.startswith("#define") and not C_MACRO.match(line) and "DBK_REGS_H" not in line:
-            errors.append(f"{HEADER.name}:{number}: line not parsed: {line.strip()}")
+    header = read_constants(HEADER, C_DEFINE, c_value, stray_define, errors)
 
     if len(package) < 80:
         errors.append(f"only {len(package)} package constants found")
