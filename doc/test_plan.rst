@@ -218,7 +218,8 @@ reset, except for the core-reset cause itself.
 
 The cover points of the tau finder are listed below. ``dbk_cov_tau`` rebuilds
 the tower totals of each crossing from the row-group stream into the finders,
-as ``dbk_cov_halo`` does, and applies the tau rules of the specification
+with the same tower collector (``dbk_cov_towers``) as ``dbk_cov_halo``, and
+applies the tau rules of the specification
 (Dubreka-CJT Interface, section 6.4) to them. It takes TAU_SEED_THRESHOLD and
 TAU_ISO_FRACTION from the APB writes that completed without PSLVERR, copied at
 every physics copy, so a point that depends on them is judged with the values

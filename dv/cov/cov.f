@@ -1,4 +1,5 @@
 dv/cov/dbk_cov_pkg.sv
+dv/cov/dbk_cov_towers.sv
 dv/cov/dbk_cov_data.sv
 dv/cov/dbk_cov_ctrl.sv
 dv/cov/dbk_cov_halo.sv

@@ -31,25 +31,18 @@ module dbk_cov_halo
   logic            valid_q[ETA][PHI];
   logic            full_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_q <= 1'b0;
-    end else begin
-      full_q <= rows_valid_i && !rows_flush_i && int'(rows_group_i) == NUM_GROUPS - 1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rows_valid_i && !rows_flush_i && int'(rows_group_i) < NUM_GROUPS) begin
-      for (int k = 0; k < ROWS_PER_GROUP; k++) begin
-        for (int phi = 0; phi < PHI; phi++) begin
-          em_q[ROWS_PER_GROUP*int'(rows_group_i)+k][phi]  <= rows_i[k][phi].em;
-          had_q[ROWS_PER_GROUP*int'(rows_group_i)+k][phi] <= rows_i[k][phi].had;
-          valid_q[ROWS_PER_GROUP*int'(rows_group_i)+k][phi] <= rows_i[k][phi].valid;
-        end
-      end
-    end
-  end
+  dbk_cov_towers u_towers (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rows_valid_i(rows_valid_i),
+      .rows_group_i(rows_group_i),
+      .rows_flush_i(rows_flush_i),
+      .rows_i      (rows_i),
+      .em_o        (em_q),
+      .had_o       (had_q),
+      .valid_o     (valid_q),
+      .full_o      (full_q)
+  );
 
   // ==========================================================================
   // Log of the collected array for the reference model

@@ -88,36 +88,31 @@ module dbk_cov_tau
   end
 
   // ==========================================================================
-  // Tower totals of one crossing, collected from the row groups
+  // Tower array of one crossing, collected from the row groups
   // ==========================================================================
-  int   total_q[ETA][PHI];
-  logic full_q;
+  logic [ET_W-1:0] em_q   [ETA][PHI];
+  logic [ET_W-1:0] had_q  [ETA][PHI];
+  logic            full_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_q <= 1'b0;
-    end else begin
-      full_q <= rows_valid_i && !rows_flush_i && int'(rows_group_i) == NUM_GROUPS - 1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rows_valid_i && !rows_flush_i && int'(rows_group_i) < NUM_GROUPS) begin
-      for (int k = 0; k < ROWS_PER_GROUP; k++) begin
-        for (int phi = 0; phi < PHI; phi++) begin
-          total_q[ROWS_PER_GROUP*int'(rows_group_i)+k][phi] <=
-              int'(rows_i[k][phi].em) + int'(rows_i[k][phi].had);
-        end
-      end
-    end
-  end
+  dbk_cov_towers u_towers (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rows_valid_i(rows_valid_i),
+      .rows_group_i(rows_group_i),
+      .rows_flush_i(rows_flush_i),
+      .rows_i      (rows_i),
+      .em_o        (em_q),
+      .had_o       (had_q),
+      .valid_o     (),
+      .full_o      (full_q)
+  );
 
   // ==========================================================================
   // Seeds, clusters and rings of the specification
   // ==========================================================================
   function automatic int total_at(input int eta, input int phi);
     if (eta < 0 || eta >= ETA || phi < 0 || phi >= PHI) return 0;
-    return total_q[eta][phi];
+    return int'(em_q[eta][phi]) + int'(had_q[eta][phi]);
   endfunction
 
   function automatic logic beats(input int eta, input int phi, input int other_eta,
@@ -198,7 +193,7 @@ module dbk_cov_tau
     for (int eta = HALO; eta < ETA - HALO; eta++) begin
       for (int phi = HALO; phi < PHI - HALO; phi++) begin
         maximum = local_max(eta, phi);
-        if (maximum && total_q[eta][phi] == TOTAL_SAT && int'(threshold_q) == THRESHOLD_MAX) begin
+        if (maximum && total_at(eta, phi) == TOTAL_SAT && int'(threshold_q) == THRESHOLD_MAX) begin
           hits.threshold_max = 1'b1;
         end
         if (!maximum || !above_threshold(eta, phi)) continue;

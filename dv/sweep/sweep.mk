@@ -17,7 +17,8 @@ MEMORY_sweep := 2
 
 # The halo tower collector writes towers.log for +tower_log. Its cover
 # properties compile to nothing without --coverage-user.
-SWEEP_TB_FILES := dv/cov/dbk_cov_pkg.sv dv/cov/dbk_cov_halo.sv dv/cov/dbk_cov_halo_bind.sv
+SWEEP_TB_FILES := dv/cov/dbk_cov_pkg.sv dv/cov/dbk_cov_towers.sv dv/cov/dbk_cov_halo.sv \
+                  dv/cov/dbk_cov_halo_bind.sv
 
 sweep_defines = $(shell bash -c 'source scripts/builds.sh && build_defines $(1)')
 
