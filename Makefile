@@ -93,7 +93,7 @@ $(shell mkdir -p $(BUILD) && (echo '$(SIM_FLAGS) $(COV_FLAGS)' | cmp -s - $(MODE
 
 RTL_SOURCES  := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv rtl/*/*.svh)
 UNIT_SOURCES := $(wildcard dv/unit/*/*.f dv/unit/*/*.sv dv/unit/*/*.svh dv/common/*.sv dv/cov/*.sv dv/checkers/*.sv)
-UNIT_SOURCES += $(sort $(shell sed -n 's/^\(dv\/formal\/[^ ]*\.sv\)$$/\1/p' dv/unit/*/tb.f))
+UNIT_SOURCES += $(sort $(shell sed -n 's/^\(dv\/formal\/[^ ]*\.sv\)$$/\1/p' dv/unit/*/*.f))
 
 UNIT_TESTS   := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f)))))
 ICARUS_TESTS := unit-clock_gate_icarus

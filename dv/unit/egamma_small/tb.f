@@ -1,7 +1,4 @@
 +define+DBK_CORE_ETA=4
 +define+DBK_CORE_PHI=8
--f rtl/egamma/egamma.f
-dv/common/tb_reg_bus_if.sv
-dv/common/tb_bus_pkg.sv
-dv/unit/egamma/tb_egamma.sv
+-f dv/unit/egamma/tb.f
 dv/unit/egamma_small/tb_egamma_small.sv

@@ -1,11 +1,5 @@
 +define+DBK_CORE_ETA=12
 +define+DBK_CORE_PHI=20
 +define+DBK_NUM_OBJECTS=12
-// An elaboration $fatal must stop the build, which -Wno-fatal would not
--Werror-USERFATAL
--f rtl/sorter/sorter.f
-dv/unit/sorter/tb_sorter_shape.sv
-dv/unit/sorter/tb_sorter_sizes.sv
+-f dv/unit/sorter/common.f
 dv/unit/sorter_e12p20/tb_sorter_e12p20.sv
-dv/formal/dbk_sort_rank_pkg.sv
-dv/formal/dbk_sorter_sva.sv

@@ -1,7 +1,4 @@
 +define+DBK_CORE_ETA=12
 +define+DBK_CORE_PHI=8
--f rtl/egamma/egamma.f
-dv/common/tb_reg_bus_if.sv
-dv/common/tb_bus_pkg.sv
-dv/unit/egamma/tb_egamma.sv
+-f dv/unit/egamma/tb.f
 dv/unit/tau_e12p8/tb_tau_e12p8.sv
