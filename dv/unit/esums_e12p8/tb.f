@@ -2,4 +2,5 @@
 +define+DBK_CORE_PHI=8
 +define+DBK_JET_WINDOW=7
 -f dv/unit/esums/tb.f
+dv/common/tb_build_check.sv
 dv/unit/esums_e12p8/tb_esums_e12p8.sv

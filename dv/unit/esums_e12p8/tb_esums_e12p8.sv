@@ -3,17 +3,14 @@
 // ============================================================================
 
 module tb_esums_e12p8;
-  import dbk_pkg::*;
 
   tb_esums u_tb ();
 
   // The build defines must have reached the package
-  initial begin
-    if (CORE_ETA != 12 || CORE_PHI != 8 || JET_WINDOW != 7) begin
-      $display("TEST FAILED: build is %0dx%0d, window %0d, not 12x8, window 7", CORE_ETA, CORE_PHI,
-               JET_WINDOW);
-      $fatal(1);
-    end
-  end
+  tb_build_check #(
+      .ETA(12),
+      .PHI(8),
+      .WINDOW(7)
+  ) u_build_check ();
 
 endmodule

@@ -3,16 +3,13 @@
 // ============================================================================
 
 module tb_tau_e12p8;
-  import dbk_pkg::*;
 
   tb_egamma #(.LAYER(dbk_egamma_pkg::EG_LAYER_TOTAL)) u_tb ();
 
   // The build defines must have reached the package
-  initial begin
-    if (CORE_ETA != 12 || CORE_PHI != 8) begin
-      $display("TEST FAILED: build is %0dx%0d, not 12x8", CORE_ETA, CORE_PHI);
-      $fatal(1);
-    end
-  end
+  tb_build_check #(
+      .ETA(12),
+      .PHI(8)
+  ) u_build_check ();
 
 endmodule
