@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/jet/dbk_jet_pkg.sv
 -f rtl/esums/esums.f
 dv/common/tb_reg_bus_if.sv

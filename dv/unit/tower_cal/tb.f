@@ -1,3 +1,4 @@
++incdir+dv/common
 -f rtl/tower_cal/tower_cal.f
 -f rtl/tower_stream/tower_stream.f
 dv/checkers/dbk_tower_cal_select_chk.sv
