@@ -472,6 +472,127 @@ def test_tau_registers():
 
 
 # ----------------------------------------------------------------------------
+# Tau cases from lane words
+# ----------------------------------------------------------------------------
+def crossing_taus(build, physics, towers):
+    """Tau words of one crossing whose raw towers are {(eta, phi): (em, had)}."""
+    lane_words = [[0] * 9 for _ in range(build.num_lanes)]
+    for (eta, phi), (em, had) in towers.items():
+        lane, slot = divmod(phi * build.eta + eta, TOWERS_PER_LANE)
+        lane_words[lane][slot // 3] |= (had << 10 | em) << (20 * (slot % 3))
+    result = process_crossing(build, physics, lane_words, 0)
+    return [object_word(tau) for tau in result.taus]
+
+
+def test_tau_hand_cases():
+    # Small build: array rows 0 to 11, columns 0 to 15, core rows 4 to 7 and
+    # columns 4 to 11, tile (eta div 2) * 4 + (phi div 2). Gain 64 keeps the raw values.
+    build = small_build()
+    physics = PhysicsSet(build)
+
+    # Isolation at the limit: cluster 100 + 28 = 128, ring 10 + 22 in halo row 2
+    seed = {(4, 6): (60, 40), (4, 7): (28, 0), (2, 4): (10, 0)}
+    expect("tau iso limit: 128 * 32 = 32 * 128, isolated",
+           crossing_taus(build, physics, {**seed, (2, 8): (0, 22)}), [tau(128, 0, 2, iso=1)])
+    expect("tau iso one above: 128 * 33 > 32 * 128, not isolated",
+           crossing_taus(build, physics, {**seed, (2, 8): (0, 23)}), [tau(128, 0, 2)])
+
+    # TAU_ISO_FRACTION 255 at cluster 128 allows a ring of exactly 255
+    physics.scalars["TAU_ISO_FRACTION"] = 255
+    seed = {(4, 6): (60, 40), (4, 7): (28, 0), (2, 4): (200, 0)}
+    expect("tau fraction 255: ring 255 is isolated",
+           crossing_taus(build, physics, {**seed, (2, 8): (0, 55)}), [tau(128, 0, 2, iso=1)])
+    expect("tau fraction 255: ring 256 is not",
+           crossing_taus(build, physics, {**seed, (2, 8): (0, 56)}), [tau(128, 0, 2)])
+    physics.scalars["TAU_ISO_FRACTION"] = 32
+
+    # Isolation of a saturated tau uses the cluster, 32 * 1023 = 32736, not 0xFFFF
+    expect("saturated tau: ring 255, 128 * 255 = 32640 <= 32736, isolated",
+           crossing_taus(build, physics, {(4, 6): (1023, 0), (2, 6): (255, 0)}),
+           [tau(0xFFFF, 0, 2, sat=1, iso=1)])
+    expect("saturated tau: ring 256, 32768 > 32736, not isolated",
+           crossing_taus(build, physics, {(4, 6): (1023, 0), (2, 6): (256, 0)}),
+           [tau(0xFFFF, 0, 2, sat=1)])
+
+    # Seed 50 at (5, 6): the one 2x2 square with the extra tower wins
+    squares = {"upper left": (4, 5), "upper right": (4, 7), "lower left": (6, 5),
+               "lower right": (6, 7)}
+    for name, (eta, phi) in squares.items():
+        expect(f"tau cluster: {name} square 50 + 15 is the largest",
+               crossing_taus(build, physics, {(5, 6): (50, 0), (eta, phi): (15, 0)}),
+               [tau(65, 1, 2, iso=1)])
+
+    # Upper left and lower right both 50 + 10, the other two 50
+    expect("tau cluster: two squares tie at 60, E_T 60",
+           crossing_taus(build, physics, {(5, 6): (50, 0), (4, 5): (10, 0), (6, 7): (0, 10)}),
+           [tau(60, 1, 2, iso=1)])
+
+    # Seed S at each position of tile 5 (core rows 2 to 3, columns 2 to 3) and a
+    # reference R of equal E_T two columns away. Tile order and raster order differ,
+    # and each sits in the other's ring (128 * 40 > 32 * 40).
+    corners = {(2, 2): ((3, 0), "R tile 4 first"), (2, 3): ((3, 1), "R tile 4 first"),
+               (3, 2): ((2, 4), "S tile 5 first"), (3, 3): ((2, 5), "S tile 5 first")}
+    for (eta, phi), ((reference_eta, reference_phi), order) in corners.items():
+        towers = {(HALO + eta, HALO + phi): (40, 0),
+                  (HALO + reference_eta, HALO + reference_phi): (0, 40)}
+        seed_word = tau(40, eta, phi)
+        reference_word = tau(40, reference_eta, reference_phi)
+        want = [reference_word, seed_word] if order.startswith("R") else [seed_word, reference_word]
+        expect(f"tau seed at core ({eta}, {phi}) of tile 5: {order}",
+               crossing_taus(build, physics, towers), want)
+
+    # Seeds at the four core corners, a halo tower diagonal to (0, 0) adds to its cluster
+    towers = {(4, 4): (30, 0), (4, 11): (30, 0), (7, 4): (30, 0), (7, 11): (30, 0),
+              (3, 3): (0, 20)}
+    expect("tau seeds at the core corners: 50 at tile 0, then 30 at tiles 3, 4 and 7",
+           crossing_taus(build, physics, towers),
+           [tau(50, 0, 0, iso=1), tau(30, 0, 7, iso=1), tau(30, 3, 0, iso=1),
+            tau(30, 3, 7, iso=1)])
+
+    # Saturation: a saturated hadronic layer in the 3x3 but not in the ring
+    expect("saturated layer in the 3x3: E_T 0xFFFF, cluster 2523 keeps iso",
+           crossing_taus(build, physics, {(5, 6): (1000, 500), (6, 7): (0, 1023)}),
+           [tau(0xFFFF, 1, 2, sat=1, iso=1)])
+    expect("saturated halo tower in the 3x3 of a core-edge seed",
+           crossing_taus(build, physics, {(4, 6): (1000, 500), (3, 6): (1023, 0)}),
+           [tau(0xFFFF, 0, 2, sat=1, iso=1)])
+
+    # Saturation in the ring but not in the 3x3: no sat, and 128 * 1023 > 32 * 500
+    expect("saturated halo tower in the ring only: not saturated, not isolated",
+           crossing_taus(build, physics, {(4, 6): (500, 0), (2, 6): (1023, 0)}),
+           [tau(500, 0, 2)])
+
+    # A total of 1023 from two layers below 1023 is not saturated
+    expect("neighbour total 600 + 423 = 1023 is not saturated, cluster 2123",
+           crossing_taus(build, physics, {(5, 6): (600, 500), (5, 7): (600, 423)}),
+           [tau(2123, 1, 2, iso=1)])
+
+    # Gain 128 clamps raw 700 to 1023, which is saturated
+    physics.cal[7 * build.eta + 5, 0] = 128 << 10
+    expect("neighbour clamped to 1023 by its gain is saturated",
+           crossing_taus(build, physics, {(5, 6): (1000, 100), (5, 7): (700, 0)}),
+           [tau(0xFFFF, 1, 2, sat=1, iso=1)])
+    physics = PhysicsSet(build)
+
+    # A masked layer with raw 1023 reads 0 and is not saturated
+    physics.cal[7 * build.eta + 5, 0] = 1 << 28 | 64 << 10
+    expect("masked raw 1023 beside the seed: not saturated, cluster 200 + 30",
+           crossing_taus(build, physics, {(5, 6): (200, 0), (5, 7): (1023, 30)}),
+           [tau(230, 1, 2, iso=1)])
+    physics = PhysicsSet(build)
+
+    # Threshold 0: a plateau of ones seeds once at its smallest raster index
+    physics.scalars["TAU_SEED_THRESHOLD"] = 0
+    plateau = {(6, 8): (1, 0), (6, 9): (0, 1), (7, 8): (1, 0), (7, 9): (1, 0)}
+    expect("tau threshold 0: plateau of four ones gives one tau of 4 at core (2, 4)",
+           crossing_taus(build, physics, plateau), [tau(4, 2, 4, iso=1)])
+    expect("tau threshold 0: zero towers give no tau", crossing_taus(build, physics, {}), [])
+    physics.scalars["TAU_SEED_THRESHOLD"] = 8
+    expect("tau threshold 8: the plateau of ones gives none",
+           crossing_taus(build, physics, plateau), [])
+
+
+# ----------------------------------------------------------------------------
 # Frame and record layout
 # ----------------------------------------------------------------------------
 def test_layout():
@@ -1234,6 +1355,7 @@ def main():
     test_tau_layout()
     test_tau_events()
     test_tau_registers()
+    test_tau_hand_cases()
     test_windows()
     test_pileup()
     test_sorting_and_sums()
