@@ -374,7 +374,8 @@ seed:
   (at most 8184)
 * ring = the 5x5 total sum minus the 3x3 total sum around the seed
 * iso = 1 when 128 * ring <= TAU_ISO_FRACTION * cluster
-* sat = 1 when any tower of the 3x3 neighbourhood is saturated (section 6.1)
+* sat = 1 when any tower of the 3x3 neighbourhood has a saturated layer
+  (section 6.1), not when a total reaches 1023 from unsaturated layers
 
 Every seed is the candidate of its 2x2 tile, with E_T = cluster, or 0xFFFF when
 sat is set. Each 2x2 tile holds at most one seed. As for the electron/photon
