@@ -798,6 +798,41 @@ module tb_ctrl;
   // --------------------------------------------------------------------------
   // Test cases
   // --------------------------------------------------------------------------
+  logic [19:0] unmapped[] = '{
+      20'h00300,
+      20'h007FC,
+      20'h01200,
+      20'h01FFC,
+      20'h04100,
+      20'h10000,
+      20'h3FFFC,
+      20'h64000,
+      20'hFFFFC,
+      20'h01E00
+  };
+  logic [19:0] forwarded[] = '{
+      20'h00104,
+      20'h00200,
+      20'h00800,
+      20'h00FFC,
+      20'h01040,
+      20'h01080,
+      20'h010C0,
+      20'h00840,
+      20'h01140,
+      20'h011BC,
+      20'h011C0,
+      20'h011FC,
+      20'h02000,
+      20'h03FFC,
+      20'h04000,
+      20'h040FC,
+      20'h40000,
+      20'h5FFFC,
+      20'h60000,
+      20'h63FFC
+  };
+
   task automatic test_registers();
     logic [31:0] data;
     $display("-- register access and refusals");
@@ -861,41 +896,6 @@ module tb_ctrl;
     apb_read(STATUS_ADDR, data);
     check(data[1:0] == RUN_IDLE, "STOP in IDLE changed the run state");
   endtask
-
-  logic [19:0] unmapped[] = '{
-      20'h00300,
-      20'h007FC,
-      20'h01200,
-      20'h01FFC,
-      20'h04100,
-      20'h10000,
-      20'h3FFFC,
-      20'h64000,
-      20'hFFFFC,
-      20'h01E00
-  };
-  logic [19:0] forwarded[] = '{
-      20'h00104,
-      20'h00200,
-      20'h00800,
-      20'h00FFC,
-      20'h01040,
-      20'h01080,
-      20'h010C0,
-      20'h00840,
-      20'h01140,
-      20'h011BC,
-      20'h011C0,
-      20'h011FC,
-      20'h02000,
-      20'h03FFC,
-      20'h04000,
-      20'h040FC,
-      20'h40000,
-      20'h5FFFC,
-      20'h60000,
-      20'h63FFC
-  };
 
   task automatic test_run_and_physics();
     logic [31:0] data;

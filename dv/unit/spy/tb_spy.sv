@@ -188,14 +188,13 @@ module tb_spy;
   logic   [31:0] bus_rdata;
   bit            bus_err;
   longint        bus_cycle;
+  bit            bus_waiting = 1'b0;
 
   initial reg_req = '0;
 
   always @(posedge clk) begin
     if (reg_rsp.ready && !bus_waiting) fail("response without a request");
   end
-
-  bit bus_waiting = 1'b0;
 
   task automatic bus(input bit write, input logic [19:0] addr, input logic [31:0] data,
                      input logic [3:0] strb = 4'hF);
