@@ -4,8 +4,7 @@ Dubreka-CJT is a Level-1 calorimeter trigger processor block in SystemVerilog.
 Every bunch crossing (nine cycles of one 360 MHz clock) it takes 960 towers over
 36 input lanes, finds electron/photon clusters, isolated tau candidates and
 pile-up-subtracted jets in a 16 x 32-tower core, sorts the 16 leading objects of
-each kind, computes energy
-sums and sends them on four output lanes at one fixed latency. A latency buffer
+each kind, computes energy sums and sends them on four output lanes at one fixed latency. A latency buffer
 and a derandomizer read out accepted crossings on a 64-bit AXI4-Stream port, and
 an APB4 port in its own clock domain reaches every register.
 
@@ -101,8 +100,8 @@ Commit e58c62c is release 1.0 (section Release).
 | Derandomizer full | 21 accepts with the sink stalled: 17 taken, 4 dropped and reported in the next header, peak 16 slots held | b7c37f1 | `make top-derand_full` |
 | Parameters across their range | Ten builds cover CORE_ETA 4, 8, 12 and 16, CORE_PHI 4, 12, 20, 24, 28 and 32, JET_WINDOW 7 and 9 and NUM_OBJECTS 8, 12, 13 and 16. The six builds at the ends of the range hold every pairing of the three, and each build is linted, elaborated and passes a random top-level test against the reference model, with at least one tau compared. Six more top-level tests run on the builds at core heights 8 and 12 (lane faults at ALIGN_LATENCY copies, relock, the Ex and Ey clamps, a spy triggered by a lane failure, lanes and corners). Ten unit tests at CORE_ETA 8 and 12 (the e/gamma pipeline at both layers) and at sorter batches that are not powers of two pass against their testbench references | b7c37f1 | `make lint`, `make elab`, `make test` (`sweep-top-*`, `unit-*_e*p*`) |
 | Coverage, at least 90% of RTL lines and branches | 95.7% of lines and 97.4% of branches; all 80 cover points of the test plan hit | b7c37f1 | `make coverage` |
-| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 38 drawn rows: 25 killed, 11 proved equivalent, rows 10 and 84 waived as equivalent. `make mutants-all` was last run at commit e58c62c, before the tau finder: all 80 rows of that table, 70 killed, 9 proved equivalent, row 10 waived, none surviving (Mutants, section 4) | b7c37f1, e58c62c | `make mutants`, `make mutants-all` |
-| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` on a clean clone with an empty HOME, with the memory budget of 12 GB. The memory of a run is the summed resident set of every process of the run, read from /proc every 2 s. On eight cores (`JOBS=8`, nothing else running, commit b7c37f1, with the tau finder) it passed in 28.5 minutes: model builds 20.8 minutes, 102 tests in 5.3 minutes, coverage, and the proofs and 38 drawn mutants beside them, with at most 10.7 GB in use (MemTotal less MemAvailable at most 10.9 GB). On two cores (`taskset -c 0,1`, `JOBS=2`, commit 451e35a, before the tau finder, with the earlier budget of 10 GB and other work on the other six cores) it passed in 67.9 minutes with at most 6.8 GB in use: model builds 37.5 minutes, of which 7.4 were spent waiting for another default-model build on the machine, 87 tests in 8.5 minutes, then coverage, proofs and the 30 drawn mutants. The two-core run was not made with the tau finder. Without the budget (commit e58c62c), the eight-core run took 16.2 minutes with 19.7 GB in use (`free`), and `make test` alone with `JOBS=8` (commit f291843) peaked at 13.2 GB. `make test` alone with `JOBS=8` and the budget was not measured to its end. It ran inside the eight-core run above, whose 10.7 GB include it with the proofs and mutants beside it | b7c37f1, 451e35a, e58c62c, f291843 | `.ci/run`, `make test` |
+| Mutants (deliberate test bugs of `dv/mutants/mutants.tsv`), none surviving | CI runs the 38 drawn rows: 25 killed, 11 proved equivalent, rows 10 and 84 waived as equivalent. `make mutants-all` at commit 7d88207, with hand rows 94 to 101 on the tau finder: all 96 rows, 82 killed, 12 proved equivalent, rows 10 and 84 waived, none surviving (Mutants, section 4) | 7d88207 | `make mutants`, `make mutants-all` |
+| CI under 30 minutes on eight cores and under 90 on two | `.ci/run` on a clean clone with an empty HOME, with the memory budget of 12 GB. The memory of a run is the summed resident set of every process of the run, read from /proc every 2 s. On eight cores (`JOBS=8`, nothing else running, commit 7d88207, with the tau finder and its later tests) it passed in 26.2 minutes with 102 tests, line and branch coverage of 95.7 % and 97.4 %, 80 of 80 cover points, every proof and the 38 drawn mutants, with at most 9.9 GB in use. At commit b7c37f1 it had taken 28.5 minutes (model builds 20.8 minutes, tests 5.3 minutes) with at most 10.7 GB. On two cores (`taskset -c 0,1`, `JOBS=2`, commit 451e35a, before the tau finder, with the earlier budget of 10 GB and other work on the other six cores) it passed in 67.9 minutes with at most 6.8 GB in use: model builds 37.5 minutes, of which 7.4 were spent waiting for another default-model build on the machine, 87 tests in 8.5 minutes, then coverage, proofs and the 30 drawn mutants. The two-core run was not made with the tau finder. Without the budget (commit e58c62c), the eight-core run took 16.2 minutes with 19.7 GB in use (`free`), and `make test` alone with `JOBS=8` (commit f291843) peaked at 13.2 GB. `make test` alone with `JOBS=8` and the budget was not measured to its end. It ran inside the eight-core runs above, and the 10.7 GB of commit b7c37f1 include it with the proofs and mutants beside it | 7d88207, b7c37f1, 451e35a, e58c62c, f291843 | `.ci/run`, `make test` |
 
 Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 Synthesis and Timing, section 4. `make synth` passes when setup slack is at
@@ -123,16 +122,21 @@ calibration, link receiver, e/gamma finder and jet finder, which hold only
 instances and wiring, are laid out as their sub-blocks (Layout, section 3,
 maps every module to its block). Port delays are taken from the clock at one of
 the block's own registers, so no input fails hold after clock tree synthesis.
-All 35 blocks are laid out with every net routed, no DRC violation and
+The readout, whose 21 RAM macros need a die too large for one router run
+here, is laid out as its register block, serializer and two RAM blocks. Of the
+44 blocks, 43 are laid out with every net routed, no DRC violation and
 positive setup and hold slack at both corners, each by `make pnr-<block>` from
-the commit in its row of `syn/pnr/layouts.tsv`. The 35 layouts take about 20
+the commit in its row of `syn/pnr/layouts.tsv`. The latency buffer
+(`dbk_readout_buffer`) has no layout, because its hold repair leaves write-data
+paths into its macros short (Known issues). The 43 layouts take about 21
 hours of this machine, so `make pnr` is not one run on one commit. It is the
 set of block layouts whose layout-input fingerprints equal those of the tree:
 each row carries the fingerprint of its commit (the block's design as the
 flow's own reader elaborates it, its configuration variables, its share of the
 constraint file and the scripts it reads), `make pnr` lays out only the blocks
 whose fingerprint has changed, and `make pnr-summary` fails for a block with no
-row, a failed row or a row of other inputs (Layout, sections 2.1 and 4.3). The constraints bound every path
+row, a failed row or a row of other inputs (Layout, sections 2.1 and 4.3). The
+constraints bound every path
 between `pclk_i` and `clk_i` to one core period, and in the laid-out
 `dbk_ctrl` the register bridge crossings take at most 171.3 ps at WC, against
 8,334 ps that the bridge allows (Layout, section 4.4).
@@ -152,16 +156,15 @@ between `pclk_i` and `clk_i` to one core period, and in the laid-out
 | `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 55.9 / 30.1 ps | 08f4c98 | `make pnr-dbk_jet_batch` |
 | `dbk_spy` (with its four RAM macros) | 9,196 | 1169.1 / 1668.3 ps | 44.6 / 8.6 ps | 9bc27d8 | `make pnr-dbk_spy` |
 | `dbk_esums` | 25,670 | 1280.1 / 1783.7 ps | 26.2 / 26.3 ps | 2d65313 | `make pnr-dbk_esums` |
-| `dbk_top_glue` (accept register and register-bus mux) | 594 | 1460.8 / 1575.3 ps | 37.4 / 43.5 ps | 2d65313 | `make pnr-dbk_top_glue` |
+| `dbk_top_glue` (accept register and register-bus mux) | 662 | 1482.7 / 1584.4 ps | 40.9 / 44.8 ps | 28d2311 | `make pnr-dbk_top_glue` |
 | `dbk_jet_sum` (jet window sums) | 33,237 | 896.0 / 1603.6 ps | 76.3 / 52.0 ps | 2d65313 | `make pnr-dbk_jet_sum` |
 | `dbk_pileup` | 19,999 | 1301.9 / 1792.5 ps | 59.3 / 27.1 ps | 2d65313 | `make pnr-dbk_pileup` |
 | `dbk_egamma_window` (line buffer and window of the e/gamma finder) | 17,905 | 1541.4 / 1603.0 ps | 38.2 / 39.1 ps | f03b0d3 | `make pnr-dbk_egamma_window` |
 | `dbk_tower_stream` | 17,011 | 1241.6 / 1707.6 ps | 72.0 / 46.1 ps | f03b0d3 | `make pnr-dbk_tower_stream` |
-| `dbk_out_fmt` (output frame formatter) | 10,505 | 1607.4 / 1954.1 ps | 48.2 / 19.7 ps | 0b23698 | `make pnr-dbk_out_fmt` |
+| `dbk_out_fmt` (output frame formatter) | 13,297 | 1654.6 / 1924.2 ps | 46.8 / 24.3 ps | fea8e58 | `make pnr-dbk_out_fmt` |
 | `dbk_egamma_cut` (e/gamma hadronic veto, isolation and candidates) | 10,807 | 964.6 / 1630.0 ps | 31.8 / 25.5 ps | 0b23698 | `make pnr-dbk_egamma_cut` |
 | `dbk_egamma_row` (e/gamma quantities of one array row) | 6,786 | 1097.4 / 1703.8 ps | 99.6 / 49.7 ps | 0b23698 | `make pnr-dbk_egamma_row` |
-| `dbk_readout` (latency buffer, derandomizer and readout, with its 15 RAM macros) | 29,883 | 1204.6 / 1696.1 ps | 35.4 / 17.1 ps | 6d3e902 | `make pnr-dbk_readout` |
-| `dbk_ctrl` (timing, run states, APB bridge and register bus) | 4,101 | 1290.4 / 1798.6 ps | 36.3 / 28.7 ps | a0eb303 | `make pnr-dbk_ctrl` |
+| `dbk_ctrl` (timing, run states, APB bridge and register bus) | 4,027 | 1297.6 / 1806.2 ps | 34.7 / 27.0 ps | 28d2311 | `make pnr-dbk_ctrl` |
 | `dbk_lane_rx` (one lane receiver with its register-file macro) | 4,009 | 1477.4 / 1866.8 ps | 56.0 / 16.3 ps | c4572a8 | `make pnr-dbk_lane_rx` |
 | `dbk_tower_cal_assemble` (assembly buffer and stream register of a lane) | 3,590 | 1576.0 / 1920.6 ps | 90.7 / 43.3 ps | c4572a8 | `make pnr-dbk_tower_cal_assemble` |
 | `dbk_tower_cal_select` (capture, table select and layer slices of a lane) | 6,297 | 1487.9 / 1887.3 ps | 27.9 / 28.1 ps | c4572a8 | `make pnr-dbk_tower_cal_select` |
@@ -174,6 +177,16 @@ between `pclk_i` and `clk_i` to one core period, and in the laid-out
 | `dbk_egamma_sums` (cluster, hadronic and ring sums of the e/gamma finder) | 18,053 | 1127.0 / 1712.5 ps | 52.5 / 46.2 ps | c5b91a1 | `make pnr-dbk_egamma_sums` |
 | `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,448 | 548.7 / 1084.9 ps | 42.3 / 18.0 ps | c5b91a1 | `make pnr-dbk_tower_cal_bank` |
 | `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | 945e236 | `make pnr-dbk_jet_feed` |
+| `dbk_tau_row` (tau quantities of one array row) | 5,725 | 1059.1 / 1686.4 ps | 98.4 / 48.8 ps | 28d2311 | `make pnr-dbk_tau_row` |
+| `dbk_tau_window` (line buffer and window of the tau finder) | 15,957 | 1531.8 / 1599.4 ps | 35.5 / 29.4 ps | 8f27a3f | `make pnr-dbk_tau_window` |
+| `dbk_tau_maxima` (local maxima of the tau finder) | 4,340 | 1632.2 / 1934.7 ps | 44.1 / 45.6 ps | ade44c2 | `make pnr-dbk_tau_maxima` |
+| `dbk_tau_sums` (cluster and ring sums of the tau finder) | 12,859 | 1178.4 / 1732.0 ps | 72.0 / 58.9 ps | 8f27a3f | `make pnr-dbk_tau_sums` |
+| `dbk_tau_tile` (tau tile seed select and cluster energy) | 5,072 | 1012.6 / 1682.2 ps | 38.7 / 43.0 ps | 28d2311 | `make pnr-dbk_tau_tile` |
+| `dbk_tau_cut` (tau isolation and candidates) | 6,433 | 1058.4 / 1681.3 ps | 30.8 / 23.6 ps | 28d2311 | `make pnr-dbk_tau_cut` |
+| `dbk_readout_regs` (readout registers) | 885 | 1727.2 / 1999.1 ps | 79.3 / 40.6 ps | fea8e58 | `make pnr-dbk_readout_regs` |
+| `dbk_readout_ser` (event serializer with its record buffer) | 24,749 | 1190.1 / 1567.7 ps | 51.8 / 37.3 ps | fea8e58 | `make pnr-dbk_readout_ser` |
+| `dbk_readout_derand` (derandomizer, with its 7 RAM macros) | 4,387 | 1626.5 / 1895.5 ps | 54.3 / 31.8 ps | fea8e58 | `make pnr-dbk_readout_derand` |
+| `dbk_readout_buffer` (latency buffer, with its 14 RAM macros) | no layout | | | | `make pnr-dbk_readout_buffer` |
 
 The synthesized small-build netlist of commit b7e1435 (`make synth-small`,
 684,308 cells, with the tau finder), with its 390 clock gates, started from X
@@ -184,7 +197,7 @@ SEED=1`, `2` and `3`, zero delay: 528, 528 and 592 frames, 10, 17 and 12 events
 with 30, 51 and 36 records, 141 transfers each). The routed `dbk_ctrl` netlist
 of commit a0eb303 passed the control unit test (`make gate-ctrl`, 45,300
 checks). That netlist predates the tau register range in the map of
-`dbk_ctrl`, which has no layout yet.
+`dbk_ctrl`, and the routed netlist of its current row was not checked.
 
 ## Release
 
@@ -203,26 +216,26 @@ Release 1.0 is commit e58c62c. At that commit:
   measured.
 
 The tau finder with isolation, the first item of the later work, came after
-release 1.0 and is not part of a release yet. Its RTL, reference model and tests
-are in the tree, and `make synth`, `make synth-small`, `make gate-reset` and
-`make top-soak` were run with it (figures above). Ten blocks have no layout of
-the current RTL: the six tau blocks (`dbk_tau_row`, `dbk_tau_window`,
-`dbk_tau_maxima`, `dbk_tau_sums`, `dbk_tau_tile`, `dbk_tau_cut`) and
-`dbk_readout`, `dbk_ctrl`, `dbk_out_fmt` and `dbk_top_glue`, whose layout
-inputs changed, so `make pnr-summary` reports 31 passed and 10 failed. The
-six e/gamma blocks kept their fingerprints through the finder-layer parameter.
-`make mutants-all` and the two-core `.ci/run` were not run with the tau finder.
+release 1.0 and is not part of a release. Its RTL, reference model and tests
+are in the tree, and `make synth`, `make synth-small`, `make gate-reset`,
+`make gate-top` and `make top-soak` were run with it (figures above).
+`make pnr-summary` reports 43 passed and 1 failed: every block has a layout
+row whose fingerprint equals the tree's except the latency buffer of the
+readout (`dbk_readout_buffer`), whose hold repair did not close in two runs
+(Known issues). `.ci/run` passed on eight cores at commit 7d88207.
+`make mutants-all` ran all 96 rows of the mutant table at that commit: 82 killed, 12 proved equivalent, rows 10 and 84 waived as equivalent, none surviving. The two-core `.ci/run` was not run with the tau finder.
 
 ## Known issues
 
-- The tau finder is not released: ten blocks have no layout of the current RTL, and `make mutants-all` and the two-core `.ci/run` were not run with it (section Release).
-- Of the ten mutant rows drawn over the lines changed for the tau finder, five are equivalent faults: rows 85, 87, 88 and 93 are proved equivalent and row 84 is waived, which brings the waived rows to two (rows 10 and 84). The draw cannot tell a branch of the other finder layer, or an elaboration check, from live logic, so some killable tau-only lines (in `dbk_egamma_cut` and `dbk_egamma_row`) have no row, and neither has the tau wiring of `dbk_top`. Row 90 is caught only by the assertion `slots_balance_a`, because `queued_o` of the serializer feeds that assertion alone.
+- The tau finder is not released: the latency buffer of the readout has no layout, so `make pnr-summary` fails for one of its 44 blocks, and the two-core `.ci/run` was not run with it (section Release).
+- Of the ten mutant rows drawn over the lines changed for the tau finder, five are equivalent faults: rows 85, 87, 88 and 93 are proved equivalent and row 84 is waived, which brings the waived rows to two (rows 10 and 84). The draw cannot tell a branch of the other finder layer, or an elaboration check, from live logic, so hand rows 94 to 101 were added on tau-only lines of the total layer, the formatter, the serializer and the register decode (each killed by its unit test at seed 1). The ring sum and the isolation compare are shared by both layers and have no tau-only row, and the tau wiring of `dbk_top` has none, because the table's checks are unit tests and proofs. Row 90 is caught only by the assertion `slots_balance_a`, because `queued_o` of the serializer feeds that assertion alone.
 - The e/gamma instance keeps its layout rows because the finder-layer parameter leaves its elaborated design unchanged. Generate blocks, unused functions and conditional operators that select between layers change the elaborated names or cells, so a later edit of these six modules must check the design hashes again (`syn/pnr/fingerprint.py --design`). The tau layer keeps one constant bit for each hadronic field (a packed struct member cannot be empty), which synthesis removes, and the cover point `had_veto_c` of `dbk_egamma_cut` cannot be hit in the tau instance.
 - The small build has 8 tau tiles and N = 8, so its tau sorter never drops a candidate, and truncation of the tau list is tested at the default and swept builds only. `top-tau_burst` drains each burst of eight events within about 1 % of the 1,152-cycle burst period with the sink ready in half the cycles (1,028 to 1,162 cycles from the first accept to the last word), so one event of a burst can still be queued when the next burst starts. A sink slower than that is not tested.
+- The readout is laid out as four blocks, and its latency buffer (`dbk_readout_buffer`, 14 RAM macros) has no layout: after clock tree synthesis its write-data ports, which drive the macro pins with no register between, fail hold by up to 143.6 ps, and the flow's hold repair stops at its limit of 3,333 buffers. A trial with a limit of 60 % of the instances added 9,995 buffers and left the worst path 140.6 ps short, so the cause lies in the block's clock tree or constraints and was not found. `make pnr-summary` fails for this block. The job control and slot accounting in the body of `dbk_readout` belong to no layout block and are timed in `make synth` and `make synth-small` only (Layout, sections 3 and 4.1).
 - The serializer holds a 28-word record buffer and a header register (about 1,900 flip-flops), and when the port is idle the first word of an event leaves one cycle later than before the change. The readout proof checks back-to-back events by induction only, because events of 30 or more words do not finish within its bound of 16 steps, and the event length and the place of the tau words are checked in simulation only.
-- The layout rows were made from several commits, two or three blocks at a time, because the 35 layouts take 19.9 hours at two to four threads and up to 14.8 GB (`dbk_readout`). Each row stands for the release by its layout-input fingerprint (Layout, section 4.3). The versions of the flow and its tools were recorded only for the row of `dbk_jet_batch`, and the commit files of the 34 earlier runs did not survive, so a run from a work tree that differed from its commit cannot be excluded for them.
+- The layout rows were made from several commits, two or three blocks at a time, because the 43 layouts take about 21 hours at two to four threads and up to 12.2 GB (`dbk_spy`). Each row stands for the release by its layout-input fingerprint (Layout, section 4.3). The versions of the flow and its tools were recorded only for the row of `dbk_jet_batch`, and the commit files of the 34 runs before the tau finder did not survive, so a run from a work tree that differed from its commit cannot be excluded for them.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the worst hold slack of the laid-out lane receiver is +16.3 ps at BC.
-- The default build is 2,405,331 cells before layout (`make synth`), about twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
+- The default build is 2,842,410 cells before layout (`make synth`, commit b7e1435, with the tau finder), more than twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build. The clock-gate cell has a model of its own for the Verilator netlist builds. The platform model was given in its place by hand (`GATE_ICG`, a copy of the one cell) and gave identical logs, but no make target does that.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (Mutants, section 2). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design or of a reference checker bound into the unit. At commit 0fd0b4d, before the reference checkers moved out of the RTL, every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`, which now empties the checkers of `dv/checkers` too), and the test's own checks failed every copy that the first run killed. That run was not repeated on the release commit. The row-5 miter reads the emptied assertion header of its copy in that mode and proves the row equivalent as in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
@@ -249,6 +262,7 @@ The documents are cited in this page by their titles.
 - Design Review (`doc/design_review.rst`): review findings and the tests that cover them.
 - Test Plan (`doc/test_plan.rst`): cover points and the tests that hit them.
 - Formal Proofs (`doc/formal.rst`): formal proofs, their modes and depths.
+- Link Receive and Alignment Unit (`doc/link_rx.rst`): the lane receiver and alignment in detail.
 - Synthesis and Timing (`syn/README.rst`) and Layout (`syn/pnr/README.rst`): synthesis, timing, layout and the layout rows.
 - Mutants (`dv/mutants/README.rst`), Parameter Sweep (`dv/sweep/README.rst`), Reference Model (`dv/model/README.rst`) and Top-Level Testbench (`dv/top/README.rst`).
 - `sw/dbk_regs.h`: register addresses for software.
