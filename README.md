@@ -223,7 +223,9 @@ are in the tree, and `make synth`, `make synth-small`, `make gate-reset`,
 row whose fingerprint equals the tree's except the latency buffer of the
 readout (`dbk_readout_buffer`), whose hold repair did not close in two runs
 (Known issues). `.ci/run` passed on eight cores at commit 7d88207.
-`make mutants-all` ran all 96 rows of the mutant table at that commit: 82 killed, 12 proved equivalent, rows 10 and 84 waived as equivalent, none surviving. The two-core `.ci/run` was not run with the tau finder.
+`make mutants-all` ran all 96 rows of the mutant table at that commit: 82
+killed, 12 proved equivalent, rows 10 and 84 waived as equivalent, none
+surviving. The two-core `.ci/run` was not run with the tau finder.
 
 ## Known issues
 
