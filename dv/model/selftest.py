@@ -474,13 +474,18 @@ def test_tau_registers():
 # ----------------------------------------------------------------------------
 # Tau cases from lane words
 # ----------------------------------------------------------------------------
+def tower_frames(build, towers):
+    """Link frames of every lane for raw towers given as {(eta, phi): (em, had)}."""
+    slots = [(0, 0)] * (build.num_lanes * TOWERS_PER_LANE)
+    for (eta, phi), value in towers.items():
+        slots[phi * build.eta + eta] = value
+    return [make_link_frame(slots[TOWERS_PER_LANE * lane:TOWERS_PER_LANE * (lane + 1)], 0)
+            for lane in range(build.num_lanes)]
+
+
 def crossing_taus(build, physics, towers):
     """Tau words of one crossing whose raw towers are {(eta, phi): (em, had)}."""
-    lane_words = [[0] * 9 for _ in range(build.num_lanes)]
-    for (eta, phi), (em, had) in towers.items():
-        lane, slot = divmod(phi * build.eta + eta, TOWERS_PER_LANE)
-        lane_words[lane][slot // 3] |= (had << 10 | em) << (20 * (slot % 3))
-    result = process_crossing(build, physics, lane_words, 0)
+    result = process_crossing(build, physics, tower_frames(build, towers), 0)
     return [object_word(tau) for tau in result.taus]
 
 
@@ -648,11 +653,7 @@ def test_cases():
     build = small_build()
     physics = PhysicsSet(build)
     plateau = {(5, 5): (40, 0), (5, 6): (40, 0), (6, 5): (40, 0), (6, 6): (40, 0)}
-    slots = [(0, 0)] * (build.num_lanes * TOWERS_PER_LANE)
-    for (eta, phi), value in plateau.items():
-        slots[phi * build.eta + eta] = value
-    words = [make_link_frame(slots[TOWERS_PER_LANE * lane:TOWERS_PER_LANE * (lane + 1)], 0)
-             for lane in range(build.num_lanes)]
+    words = tower_frames(build, plateau)
     plateau_lane = (5 * build.eta + 5) // TOWERS_PER_LANE
 
     def run(rule, failed=0, towers=plateau, last=104):
