@@ -65,8 +65,8 @@ def elaborated_parameters(build, blocks):
         cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
     OUTPUT.mkdir(parents=True, exist_ok=True)
     dump = OUTPUT / f"{build}.pnr_params.json"
-    scopes = [word for path in sorted({INSTANCES[block] for block in blocks})
-              for word in ("--ast-json-scope", path)]
+    instances = sorted({INSTANCES[block] for block in blocks})
+    scopes = [word for path in instances for word in ("--ast-json-scope", path)]
     result = subprocess.run(
         ["slang", "--quiet", *defines, "-f", "rtl/dbk_top.f", "--top", "dbk_top",
          "--ast-json", str(dump), *scopes],
@@ -78,8 +78,8 @@ def elaborated_parameters(build, blocks):
     # slang writes the scopes as a list without its brackets, each named by
     # its instance name alone. An enumerated value is also known by the name
     # of the constant it was given.
-    paths = {path.split(".")[-1]: path for path in {INSTANCES[block] for block in blocks}}
-    if len(paths) != len({INSTANCES[block] for block in blocks}):
+    paths = {path.split(".")[-1]: path for path in instances}
+    if len(paths) != len(instances):
         raise RuntimeError("two checked instances share an instance name")
     values = {}
     for scope in json.loads("[" + dump.read_text() + "]"):
