@@ -6,25 +6,27 @@ module dbk_lane_rx_chk
   import dbk_pkg::*;
   import dbk_link_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        decide_i,
-    input logic       [     TAG_W-1:0] expected_i,
-    input logic                        locked_i,
-    input logic                        complete_locked_i,
-    input logic                        keep_frame_i,
-    input logic                        leave_locked_i,
-    input logic                        deliver_i,
-    input logic       [SLOT_IDX_W-1:0] sel_slot_i,
-    input logic       [SLOT_IDX_W-1:0] write_slot_i,
-    input logic       [     TAG_W-1:0] tag_i,
-    input logic                        marker_match_i,
-    input logic                        collect_i,
-    input lane_word_t                  word1_i,
-    input lane_word_t                  word2_i,
-    input logic                        side_sel_i,
-    input logic                        side_word1_i,
-    input lane_word_t                  rdata_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          decide_i,
+    input logic         [     TAG_W-1:0] expected_i,
+    input logic                          enable_i,
+    input lane_status_e                  status_i,
+    input logic                          locked_i,
+    input logic                          complete_locked_i,
+    input logic                          keep_frame_i,
+    input logic                          leave_locked_i,
+    input logic                          deliver_i,
+    input logic         [SLOT_IDX_W-1:0] sel_slot_i,
+    input logic         [SLOT_IDX_W-1:0] write_slot_i,
+    input logic         [     TAG_W-1:0] tag_i,
+    input logic                          marker_match_i,
+    input logic                          collect_i,
+    input lane_word_t                    word1_i,
+    input lane_word_t                    word2_i,
+    input logic                          side_sel_i,
+    input logic                          side_word1_i,
+    input lane_word_t                    rdata_i
 );
 
   `include "dbk_assert.svh"
@@ -98,6 +100,44 @@ module dbk_lane_rx_chk
               rst_ni)
 
   // ==========================================================================
+  // Reads after a lock
+  // ==========================================================================
+  // From the lock to the first read that finds a held frame, the first
+  // PRELOCK_READS reads that find none are unlocked crossings
+  localparam int FREE_W = $clog2(PRELOCK_READS + 1);
+
+  logic              held_read;
+  logic              empty_read;
+  logic              delivered_q;
+  logic [FREE_W-1:0] free_reads_q;
+  logic              prelock_window;
+
+  assign held_read      = decide_i && locked_i && (match != '0);
+  assign empty_read     = decide_i && locked_i && (match == '0);
+  assign prelock_window = !delivered_q && (free_reads_q < FREE_W'(PRELOCK_READS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delivered_q  <= 1'b0;
+      free_reads_q <= '0;
+    end else if (!locked_i || leave_locked_i) begin
+      delivered_q  <= 1'b0;
+      free_reads_q <= '0;
+    end else if (held_read) begin
+      delivered_q <= 1'b1;
+    end else if (empty_read && prelock_window) begin
+      free_reads_q <= free_reads_q + 1'b1;
+    end
+  end
+
+  `DBK_ASSERT(prelock_status_a,
+              empty_read && enable_i |-> ((status_i == STATUS_UNLOCKED) == prelock_window), clk_i,
+              rst_ni)
+  `DBK_ASSERT(prelock_cleared_a, !locked_i |-> !delivered_q && (free_reads_q == '0), clk_i, rst_ni)
+  `DBK_COVER(prelock_window_used_c, empty_read && (free_reads_q == FREE_W'(PRELOCK_READS - 1)),
+             clk_i, rst_ni)
+
+  // ==========================================================================
   // Candidate words
   // ==========================================================================
   lane_word_t found_q[SIDE_WORDS];
@@ -124,6 +164,8 @@ bind dbk_lane_rx dbk_lane_rx_chk u_lane_rx_chk (
     .rst_ni           (rst_ni),
     .decide_i         (decide_i),
     .expected_i       (expected_i),
+    .enable_i         (enable_i),
+    .status_i         (status),
     .locked_i         (locked),
     .complete_locked_i(complete_locked),
     .keep_frame_i     (keep_frame),

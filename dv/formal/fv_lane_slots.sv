@@ -84,19 +84,26 @@ module fv_lane_slots
   logic [SLOT_IDX_W-1:0] write_slot;
   logic [SLOT_IDX_W-1:0] sel_slot;
   logic [ NUM_SLOTS-1:0] alive;
-  logic [     TAG_W-1:0] held_tag   [NUM_SLOTS];
+  logic [     TAG_W-1:0] held_tag       [NUM_SLOTS];
   logic [ NUM_SLOTS-1:0] dying;
   logic [ NUM_SLOTS-1:0] match;
-  logic [   STAMP_W-1:0] age        [NUM_SLOTS];
+  logic [   STAMP_W-1:0] age            [NUM_SLOTS];
+  logic                  delivered;
+  logic [           1:0] free_reads;
+  logic                  prelock_window;
 
-  assign deliver    = u_dut.deliver;
-  assign write_slot = u_dut.wslot_q;
-  assign sel_slot   = u_dut.sel_slot;
-  assign alive      = u_dut.u_lane_rx_chk.alive_q;
-  assign held_tag   = u_dut.u_lane_rx_chk.held_tag_q;
-  assign dying      = u_dut.u_lane_rx_chk.dying;
-  assign match      = u_dut.u_lane_rx_chk.match;
-  assign age        = u_dut.u_lane_rx_chk.age;
+  assign deliver        = u_dut.deliver;
+  assign write_slot     = u_dut.wslot_q;
+  assign sel_slot       = u_dut.sel_slot;
+  assign alive          = u_dut.u_lane_rx_chk.alive_q;
+  assign held_tag       = u_dut.u_lane_rx_chk.held_tag_q;
+  assign dying          = u_dut.u_lane_rx_chk.dying;
+  assign match          = u_dut.u_lane_rx_chk.match;
+  assign age            = u_dut.u_lane_rx_chk.age;
+
+  assign delivered      = u_dut.u_lane_rx_chk.delivered_q;
+  assign free_reads     = u_dut.u_lane_rx_chk.free_reads_q;
+  assign prelock_window = u_dut.u_lane_rx_chk.prelock_window;
 
   // ==========================================================================
   // Properties
@@ -122,6 +129,12 @@ module fv_lane_slots
       if (decide_i && (state == LANE_LOCKED) && (match != '0)) begin
         assert (deliver);
       end
+
+      // The first reads after a lock that find no frame are unlocked
+      if (decide_i && enable_i && (state == LANE_LOCKED) && (match == '0)) begin
+        assert ((u_dut.status == STATUS_UNLOCKED) == prelock_window);
+        assert ((u_dut.status == STATUS_BCN) || (u_dut.status == STATUS_ALIGN) || prelock_window);
+      end
     end
   end
 
@@ -136,6 +149,13 @@ module fv_lane_slots
         assert (state == LANE_HUNT);
       end
       assert (!alive[write_slot]);
+      assert (free_reads <= 2'(PRELOCK_READS));
+      if (state == LANE_LOCKED) begin
+        assert (u_dut.prelock_q == (delivered ? 2'd0 : 2'(PRELOCK_READS) - free_reads));
+      end else begin
+        assert (u_dut.prelock_q == 2'(PRELOCK_READS));
+        assert (!delivered && (free_reads == '0));
+      end
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         assert (alive[slot] == u_dut.meta_q[slot].full);
         if (alive[slot]) begin

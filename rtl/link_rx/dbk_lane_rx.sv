@@ -35,6 +35,7 @@ module dbk_lane_rx
   localparam int HISTORY_W    = 2;
   localparam int HISTORY_FULL = MARKER_WORDS - 1;
   localparam int CRC_RX_W     = CRC_W - NIBBLE_W;
+  localparam int PRELOCK_W    = 2;
   // verilog_format: on
 
   logic                            in_valid_q;
@@ -94,6 +95,8 @@ module dbk_lane_rx
   logic                            deliver;
   logic                            bcn_drop;
   logic           [SLOT_IDX_W-1:0] last_read_slot;
+  logic           [ PRELOCK_W-1:0] prelock_q;
+  logic                            prelock_read;
 
   logic           [   LIMIT_W-1:0] bcn_run_q;
   logic           [SLOT_IDX_W-1:0] rd_slot_q;
@@ -391,6 +394,8 @@ module dbk_lane_rx
       status = STATUS_CRC;
     end else if (any_hit) begin
       status = STATUS_GOOD;
+    end else if (prelock_q != '0) begin
+      status = STATUS_UNLOCKED;
     end else if (in_progress_hit) begin
       status = STATUS_ALIGN;
     end else begin
@@ -399,6 +404,7 @@ module dbk_lane_rx
   end
 
   assign deliver = decide_i && locked && any_hit;
+  assign prelock_read = decide_i && locked && !any_hit && (prelock_q != '0);
   assign bcn_drop = decide_i && (status == STATUS_BCN) &&
                     ({1'b0, bcn_run_q} + 1'b1 >= {1'b0, bcn_limit_i});
   assign last_read_slot = deliver ? sel_slot : rd_slot_q;
@@ -441,6 +447,7 @@ module dbk_lane_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bcn_run_q    <= '0;
+      prelock_q    <= PRELOCK_W'(PRELOCK_READS);
       rd_slot_q    <= '0;
       rd_side_q    <= 1'b0;
       rd_hit_q     <= 1'b0;
@@ -460,6 +467,17 @@ module dbk_lane_rx
         bcn_run_q <= '0;
       end else if (decide_i) begin
         bcn_run_q <= (status == STATUS_BCN) ? sat_inc(bcn_run_q) : '0;
+      end
+
+      // Up to PRELOCK_READS crossings whose frames completed before the lock
+      // are read in LOCKED. Those frames were never kept, so their reads are
+      // unlocked rather than crossing-number errors until the first delivery.
+      if (!locked || leave_locked) begin
+        prelock_q <= PRELOCK_W'(PRELOCK_READS);
+      end else if (deliver) begin
+        prelock_q <= '0;
+      end else if (prelock_read) begin
+        prelock_q <= prelock_q - 1'b1;
       end
     end
   end
@@ -509,6 +527,10 @@ module dbk_lane_rx
 
   `DBK_ASSERT(slots_empty_unlocked_a, (state_q != LANE_LOCKED) |-> !any_full, clk_i, rst_ni)
   `DBK_ASSERT_KNOWN(status_known_a, status_q, clk_i, rst_ni)
+  `DBK_ASSERT(prelock_range_a, prelock_q <= PRELOCK_W'(PRELOCK_READS), clk_i, rst_ni)
+  `DBK_ASSERT(prelock_full_unlocked_a, !locked |-> (prelock_q == PRELOCK_W'(PRELOCK_READS)), clk_i,
+              rst_ni)
+  `DBK_COVER(prelock_second_read_c, prelock_read && (prelock_q == PRELOCK_W'(1)), clk_i, rst_ni)
 
   logic side_read;
 

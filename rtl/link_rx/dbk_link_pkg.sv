@@ -27,6 +27,10 @@ package dbk_link_pkg;
   localparam int ROW_W       = $clog2(BUFFER_ROWS);
   // verilog_format: on
 
+  // Most crossings read in LOCKED with frames completed before the lock,
+  // reached at ALIGN_LATENCY 34 and skew 0
+  localparam int PRELOCK_READS = 2;
+
   // --------------------------------------------------------------------------
   // Configuration widths
   // --------------------------------------------------------------------------

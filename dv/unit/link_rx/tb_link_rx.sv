@@ -13,15 +13,16 @@ module tb_link_rx;
   // verilog_format: off
   localparam int NL            = NUM_LANES;
   localparam int WORDS         = WORDS_PER_FRAME;
-  localparam int PIN_CYCLES    = 32768;
-  localparam int MAX_CYCLES    = 640000;
-  localparam int MAX_CROSSINGS = 70000;
+  localparam int PIN_CYCLES    = 65536;
+  localparam int MAX_CYCLES    = 700000;
+  localparam int MAX_CROSSINGS = 72000;
   localparam int HISTORY       = 1024;
   localparam int SATURATE      = 65540;
   localparam int MAX_PHASE     = 80;
   localparam int PHASE_LEAD    = 40;
   localparam int RSP_TIMEOUT   = 12;
   localparam int SKEW_MAX      = 16;
+  localparam int PRELOCK_READS = 2;
   // verilog_format: on
 
   localparam logic [11:0] MARKER = 12'hA5C;
@@ -458,6 +459,7 @@ module tb_link_rx;
   held_t            m_held       [        NL] [         $];
   int               m_kept       [        NL];
   int               m_run        [        NL];
+  int               m_prelock    [        NL];
   bit               m_drop       [        NL];
   int               m_count      [        NL] [NUM_STATUS];
   int               status_seen  [NUM_STATUS];
@@ -475,8 +477,9 @@ module tb_link_rx;
       m_held[l].delete();
       m_found[l].delete();
       m_kept[l] = 0;
-      m_run[l]  = 0;
+      m_run[l] = 0;
       m_drop[l] = 0;
+      m_prelock[l] = 0;
       for (int s = 0; s < NUM_STATUS; s++) m_count[l][s] = 0;
     end
   endfunction
@@ -518,8 +521,9 @@ module tb_link_rx;
       if (bad) begin
         m_state[l] = HUNT;
       end else if (active.lock_good <= 1) begin
-        m_state[l] = LOCKED;
-        m_bad[l]   = 0;
+        m_state[l]   = LOCKED;
+        m_bad[l]     = 0;
+        m_prelock[l] = PRELOCK_READS;
         keep_frame(l, marker_err, crc_err);
       end else begin
         m_state[l] = VERIFY;
@@ -529,8 +533,9 @@ module tb_link_rx;
       if (bad) begin
         m_state[l] = HUNT;
       end else if (m_good[l] + 1 >= active.lock_good) begin
-        m_state[l] = LOCKED;
-        m_bad[l]   = 0;
+        m_state[l]   = LOCKED;
+        m_bad[l]     = 0;
+        m_prelock[l] = PRELOCK_READS;
         keep_frame(l, marker_err, crc_err);
       end else begin
         m_good[l]++;
@@ -610,6 +615,7 @@ module tb_link_rx;
       else if (hit >= 0 && m_held[l][hit].marker_err) status = ST_MARKER;
       else if (hit >= 0 && m_held[l][hit].crc_err) status = ST_CRC;
       else if (hit >= 0) status = ST_GOOD;
+      else if (m_prelock[l] > 0) status = ST_UNLOCKED;
       else if (in_progress) status = ST_ALIGN;
       else status = ST_BCN;
 
@@ -619,6 +625,12 @@ module tb_link_rx;
       if (hit >= 0) begin
         out_words[n%HISTORY][l] = m_held[l][hit].words;
         m_held[l].delete(hit);
+      end
+      // Reads of crossings whose frames came before the lock, up to the
+      // first delivery
+      if (locked) begin
+        if (hit >= 0) m_prelock[l] = 0;
+        else if (m_prelock[l] > 0) m_prelock[l]--;
       end
       if (locked) begin
         if (status == ST_BCN) begin
@@ -1209,6 +1221,111 @@ module tb_link_rx;
   endtask
 
   // ==========================================================================
+  // Clean lanes at every lock setting
+  // ==========================================================================
+  // verilog_format: off
+  localparam int SWEEP_CROSSINGS = 20;
+  localparam int SWEEP_GAP       = 12;
+  localparam int NUM_LATENCIES   = 4;
+  localparam int SWEEP_LATENCY[NUM_LATENCIES] = '{28, 29, 30, 34};
+  // verilog_format: on
+
+  int sweep_failed;
+
+  task automatic expect_lane_count(input int lane, input logic [19:0] offset, input int expected,
+                                   input string label, input string name);
+    logic [31:0] rdata;
+    bit          err;
+    bit          answered;
+    bus(0, LANE_BASE + LANE_STRIDE * addr_t'(lane) + offset, '0, '0, rdata, err, answered);
+    checks++;
+    if (!answered || err || rdata !== 32'(expected)) begin
+      $display("ERROR %s: lane %0d skew %0d %s %0d, expected %0d", label, lane, skew[lane], name,
+               rdata, expected);
+      errors++;
+      sweep_failed++;
+    end
+  endtask
+
+  // Each case starts with crossings whose frames are lost, so that every lane
+  // drops lock, and then sends clean frames at skews 0 to 16. A lane finds
+  // the marker of the first frame and locks with the frame LOCK_GOOD - 1
+  // after it. The counters are cleared after the read of the third crossing
+  // before the first frame, because the two crossings after it can be read
+  // in LOCKED. From there every crossing before the lock crossing is
+  // unlocked and every later one is good.
+  task automatic lock_sweep_tests();
+    config_t cfg;
+    int      n0;
+    int      n1;
+    int      first_frame;
+    int      lock_n;
+    int      bcn_base;
+    string   label;
+    sweep_failed = 0;
+    bcn_base = 3000;
+    for (int a = 0; a < NUM_LATENCIES; a++) begin
+      for (int good = 1; good <= 3; good++) begin
+        for (int limit = 1; limit <= 2; limit++) begin
+          label = $sformatf(
+              "clean lock at ALIGN_LATENCY %0d LOCK_GOOD %0d BCN_ERR_LIMIT %0d",
+              SWEEP_LATENCY[a],
+              good,
+              limit
+          );
+          cfg = shadow;
+          cfg.enable = '1;
+          cfg.align_latency = SWEEP_LATENCY[a];
+          cfg.lock_good = good;
+          cfg.lock_bad = 3;
+          cfg.bcn_limit = limit;
+          write_config(cfg);
+          commit();
+
+          clear_plan();
+          for (int l = 0; l < NL; l++) begin
+            skew[l] = l % (SKEW_MAX + 1);
+            require_skew(l, skew[l], label);
+            for (int k = 0; k < SWEEP_GAP; k++) events[l][k] = EV_LOST;
+          end
+          for (int k = SWEEP_GAP + good - 1; k < SWEEP_GAP + SWEEP_CROSSINGS; k++) begin
+            must_good[k] = 1;
+          end
+          n0 = num_xing;
+          n1 = schedule_phase(SWEEP_GAP + SWEEP_CROSSINGS, 3564, bcn_base, 0);
+          bcn_base += SWEEP_GAP + SWEEP_CROSSINGS;
+          first_frame = n0 + SWEEP_GAP;
+          lock_n = first_frame + good - 1;
+          clear_at[xing_cycle[first_frame-3]+active.align_latency+2] = 1'b1;
+          wait_crossing_done(n1);
+
+          // Expected from the lock rule alone
+          for (int l = 0; l < NL; l++) begin
+            for (int n = first_frame - 2; n <= n1; n++) begin
+              int expected;
+              expected = (n < lock_n) ? ST_UNLOCKED : ST_GOOD;
+              checks++;
+              if (out_status[n%HISTORY][l] != expected) begin
+                $display("ERROR %s: lane %0d skew %0d crossing %0d status %0d, expected %0d",
+                         label, l, skew[l], n - first_frame, out_status[n%HISTORY][l], expected);
+                errors++;
+                sweep_failed++;
+              end
+            end
+            expect_lane_count(l, LANE_STATUS_OFS, LOCKED, label, "state");
+            expect_lane_count(l, LANE_BCN_OFS, 0, label, "crossing-number errors");
+            expect_lane_count(l, LANE_ALIGN_OFS, 0, label, "alignment errors");
+            expect_lane_count(l, LANE_UNLOCKED_OFS, lock_n - first_frame + 2, label,
+                              "unlocked crossings");
+          end
+          check_lane_registers(label);
+        end
+      end
+    end
+    $display("[%0d] clean lock sweep: %0d failed checks", cyc, sweep_failed);
+  endtask
+
+  // ==========================================================================
   // Register map test
   // ==========================================================================
   task automatic register_tests();
@@ -1557,6 +1674,9 @@ module tb_link_rx;
 
     // Copies of ALIGN_LATENCY while crossings flow
     align_copy_tests();
+
+    // Clean lanes at every lock setting
+    lock_sweep_tests();
 
     // Crossings with no frames: every lane drops lock, then its unlocked
     // counter saturates
