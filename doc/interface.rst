@@ -295,7 +295,8 @@ exactly one status for the crossing, taken in this order:
    Order   Status             Condition
    ======  =================  ===========================================================
    1       disabled           LANE_ENABLE bit of the lane is 0
-   2       unlocked           receiver is not in LOCKED at the read
+   2       unlocked           receiver is not in LOCKED at the read, or the read is a
+                              pre-lock read
    3       alignment error    no slot holds the expected tag, and the frame being received
                               carries it
    4       crossing-number    no slot holds the expected tag, and no frame being received
@@ -304,6 +305,15 @@ exactly one status for the crossing, taken in this order:
    6       CRC error          the delivered slot has a CRC error
    7       good               none of the above
    ======  =================  ===========================================================
+
+Frames completed before a lock are not kept, but up to PRELOCK_READS = 2 of
+their crossings can be read after it. With clean frames, a lane with skew d has
+floor((ALIGN_LATENCY - 12 - d) / 9) such crossings at every lock. From a lock
+until the first read that delivers a slot, the first PRELOCK_READS reads that
+find no slot with the expected tag are pre-lock reads. This holds whatever the
+frame being received carries, and a read of a disabled lane is counted among
+them. The count starts again at every lock, including a lock by the HUNT
+candidate when LOCK_GOOD is 1.
 
 A disabled lane still delivers and empties a matching slot. A crossing-number
 status adds to the run of consecutive crossing-number errors of the lane. Any

@@ -84,9 +84,9 @@ The table below counts cycles from the pin cycle c of the crossing strobe, so
 ``align_tag_o`` holds the tag of the crossing while ``align_valid_o`` is high.
 A crossing is delivered on a lane whose skew d meets max(0, AL - 37) <= d <=
 AL - 12. This covers skews 0 to 16 for every ALIGN_LATENCY from 28 to 34, with
-no margin at ALIGN_LATENCY = 28 and skew 16. A lane with a larger skew gets an
-alignment error while its frame is in flight after word 4, and a
-crossing-number error before that.
+no margin at ALIGN_LATENCY = 28 and skew 16. Apart from the pre-lock reads, a
+lane with a larger skew gets an alignment error while its frame is in flight
+after word 4, and a crossing-number error before that.
 
 3. Frame Slots
 ==============
@@ -118,6 +118,13 @@ in the read.
 
 When a lane leaves LOCKED, its write slot moves to the slot after the one last
 read, so a read still in progress is never overwritten by a new candidate.
+
+The pre-lock reads of section 5.3 of the Dubreka-CJT Interface are counted
+down in the two-bit register ``prelock_q``. It is loaded with PRELOCK_READS
+while the lane is not in LOCKED and in the cycle in which it leaves LOCKED. A
+delivery clears it, and a read in LOCKED that finds no slot decrements it.
+While it is not zero, that read has the unlocked status, so it neither counts
+a crossing-number error nor adds to the run that drops the lock.
 
 4. Rules Beyond the Specification
 =================================
@@ -216,8 +223,23 @@ The phases of the test are listed below.
                          or up to seven cycles later
    Core reset            Reset in mid-traffic, register read in the first
                          cycle after it, lock again from reset values
+   Clean lock sweep      24 cases of LOCK_GOOD 1 to 3, BCN_ERR_LIMIT 1 and 2
+                         and ALIGN_LATENCY 28, 29, 30 and 34. Each sends 12
+                         crossings of lost frames, so that every lane drops
+                         lock, then 20 of clean frames with lane l at skew
+                         l mod 17. The counters are cleared after the read of
+                         the third crossing before the first frame.
    Counter saturation    65,540 crossings with no frames
    ====================  =======================================================
+
+In the clean lock sweep the expected values follow from the lock rule alone.
+Every lane must lock on its LOCK_GOOD-th clean frame, read LOCKED in
+LANE_STATUS at the end of the case and be good in every crossing from that
+frame on. The two crossings before the first frame and every crossing before
+the lock frame must be unlocked, LANE_BCN and LANE_ALIGN must read 0 and
+LANE_UNLOCKED must read LOCK_GOOD + 1. With BCN_ERR_LIMIT 1 a lane that counts
+a crossing-number error at its lock drops it, so the case also fails its
+LANE_STATUS read.
 
 The results below come from ``make unit-link_rx`` at seed 1 (random initial
 state, assertions on). Seeds 2 to 4 were also run with the same binary and
@@ -228,13 +250,13 @@ passed.
    ==============================================  ========================
    Item                                            Result
    ==============================================  ========================
-   Crossings read and checked                      65,999
-   Checks (cycles, register reads)                 611,758
-   Lane statuses good / disabled / unlocked        16,221 / 120 / 2,359,414
-   Lane statuses alignment / crossing-number       40 / 190
+   Crossings read and checked                      66,787
+   Checks (cycles, register reads)                 687,864
+   Lane statuses good / disabled / unlocked        33,361 / 120 / 2,369,454
+   Lane statuses alignment / crossing-number       40 / 1,378
    Lane statuses marker / CRC                      3 / 12
    Errors                                          0
-   Run time                                        30 s
+   Run time                                        23 s
    ==============================================  ========================
 
 7. Known Issues

@@ -725,8 +725,17 @@ those listed in the last column.
                                           ``top-relock_verify``,               lane read as zero
                                           ``top-relock_lower``,
                                           ``top-relock_lower_counts``
+   Lock of clean lanes       Any          ``unit-link_rx`` (clean lock         None
+                                          sweep, LOCK_GOOD 1 to 3,
+                                          BCN_ERR_LIMIT 1 and 2,
+                                          ALIGN_LATENCY 28, 29, 30 and 34,
+                                          skews 0 to 16)
    Orbit-marker move         Any          ``top-ctrl_flywheel``                None
    ========================  ===========  ===================================  ==============================
+
+The clean lock sweep of ``unit-link_rx`` is checked against the receiver
+model of its own testbench and the lock rule (Dubreka-CJT Link Receive and
+Alignment Unit, section 6).
 
 Only the five tests that set ``follow_min`` require a number of compared frames
 after each change. In the other tests the frames after a change are compared
