@@ -234,6 +234,7 @@ module miter_top
     assert (u_gate.cand0_q == u_gold.cand0_q);
     assert (u_gate.cand1_q == u_gold.cand1_q);
     assert (u_gate.bcn_run_q == u_gold.bcn_run_q);
+    assert (u_gate.prelock_q == u_gold.prelock_q);
     assert (u_gate.rd_side_q == u_gold.rd_side_q);
     assert (u_gate.rd_hit_q == u_gold.rd_hit_q);
     assert (u_gate.side_sel_q == u_gold.side_sel_q);
