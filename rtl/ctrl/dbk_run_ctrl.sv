@@ -49,9 +49,11 @@ module dbk_run_ctrl
         end
       end
 
+      // A STOP in the cycle of a boundary acts before it, so that boundary
+      // already ends the run and its accept is refused
       RUN_RUNNING: begin
         if (stop_i) begin
-          state_d = RUN_STOPPING;
+          state_d = boundary_i ? RUN_IDLE : RUN_STOPPING;
         end
       end
 
@@ -84,5 +86,10 @@ module dbk_run_ctrl
 
   `DBK_ASSERT(run_start_only_idle_a, start_i |-> state_q == RUN_IDLE, clk_i, rst_ni)
   `DBK_ASSERT(run_stop_only_running_a, stop_i |-> state_q == RUN_RUNNING, clk_i, rst_ni)
+  `DBK_ASSERT(run_stop_at_boundary_idle_a, stop_i && boundary_i |=> state_q == RUN_IDLE, clk_i,
+              rst_ni)
+  `DBK_ASSERT(run_start_at_boundary_copies_a,
+              start_i && boundary_i |=> cfg_commit_o && state_q == RUN_STARTING && !copied_q,
+              clk_i, rst_ni)
 
 endmodule
