@@ -19,6 +19,8 @@ module tb_ctrl;
   localparam int LENGTH_LONG = 100;
   localparam int LENGTH_SHORT = 24;
   localparam int LENGTH_ATTEMPTS = 100;
+  localparam int SWEEP_SPAN = 12;
+  localparam int SWEEP_ATTEMPTS = 3 * (2 * SWEEP_SPAN + 1);
 
   logic clk = 1'b0;
   logic pclk = 1'b0;
@@ -296,7 +298,13 @@ module tb_ctrl;
   bit         m_offset_write_open;
   run_state_e m_run;
   bit         m_copied;
-  bit         m_command_open;
+  int         m_start_landings;
+  int         m_stop_landings;
+  longint     m_start_edge;
+  longint     m_stop_edge;
+  longint     m_boundary_edge;
+  longint     m_command_issue;
+  longint     m_command_latency;
   int         m_crossings;
   int         m_boundaries;
   int         m_accepts;
@@ -330,7 +338,16 @@ module tb_ctrl;
   int         m_obs_bcn;
   longint     m_obs_orbit;
   longint     m_last_window_cycle;
-  run_state_e run_delayed         [2];
+  run_state_e run_expected;
+
+  // A crossing modelled at a rising edge reaches the run control at the next
+  // one, together with any run command of that cycle. The run step takes it
+  // at the falling edge in between, so it sees that command.
+  bit         p_crossing;
+  bit         p_boundary;
+  bit         p_accept;
+  bit         p_marker;
+  bit         p_reset;
 
   // In exact mode the model follows ORBIT_LENGTH writes on the register bus.
   // A write requested in cycle w is held from w + 1 and decides the wrap of
@@ -367,6 +384,7 @@ module tb_ctrl;
     m_offset_known = 1;
     m_run = RUN_IDLE;
     m_copied = 0;
+    p_crossing = 0;
     e_start = 0;
     e_acc = 0;
     e_commit_next = 0;
@@ -385,7 +403,6 @@ module tb_ctrl;
     int     natural;
     int     data_bcn;
     longint data_orbit;
-    bit     entered;
 
     // Take over the crossing numbers observed in a length window
     if (m_length_adopt && !m_length_window) begin
@@ -405,8 +422,11 @@ module tb_ctrl;
       e_tag.seq = SEQ_W'(m_seq);
       m_seq++;
       m_crossings++;
-      if (reset_pin) m_event = 0;
-      e_acc = 0;
+      p_crossing = 1;
+      p_boundary = 0;
+      p_accept = accept_pin;
+      p_marker = marker;
+      p_reset = reset_pin;
       return;
     end
 
@@ -448,10 +468,39 @@ module tb_ctrl;
       data_orbit--;
     end
 
-    // Run states and the physics copy
-    entered = 0;
+    e_start = 1;
+    e_tag_checked = m_offset_known;
+    e_tag.bcn = BCN_W'(data_bcn);
+    e_tag.orbit = ORBIT_W'(data_orbit);
+    e_tag.seq = SEQ_W'(m_seq);
+    m_seq++;
+    m_crossings++;
+    if (e_tag_checked && m_offset_active != 0 && data_orbit != m_orbit) m_offset_borrows++;
+
+    p_crossing = 1;
+    p_boundary = boundary;
+    p_accept = accept_pin;
+    p_marker = marker;
+    p_reset = reset_pin;
+  endtask
+
+  // Run states, the physics copy and the accept of one cycle. STOP acts
+  // before an orbit boundary of the same cycle and START after it.
+  task automatic model_run_step(input bit start_cmd, input bit stop_cmd);
+    bit boundary;
+    bit entered;
+    boundary = p_crossing && p_boundary;
+    entered  = 0;
+
+    if (stop_cmd) begin
+      m_stop_landings++;
+      m_stop_edge = longint'(cycle);
+      if (m_run != RUN_RUNNING) fail("STOP reached the run control outside RUNNING");
+      else m_run = RUN_STOPPING;
+    end
+
     if (boundary) begin
-      if (m_command_open) fail("test timing: orbit boundary while a run command was open");
+      m_boundary_edge = longint'(cycle);
       case (m_run)
         RUN_IDLE: e_commit_next = 1;
         RUN_STARTING: begin
@@ -469,27 +518,32 @@ module tb_ctrl;
       endcase
     end
 
-    e_start = 1;
-    e_tag_checked = m_offset_known;
-    e_tag.bcn = BCN_W'(data_bcn);
-    e_tag.orbit = ORBIT_W'(data_orbit);
-    e_tag.seq = SEQ_W'(m_seq);
-    m_seq++;
-    m_crossings++;
+    if (start_cmd) begin
+      m_start_landings++;
+      m_start_edge = longint'(cycle);
+      if (m_run != RUN_IDLE) fail("START reached the run control outside IDLE");
+      else begin
+        m_run = RUN_STARTING;
+        m_copied = 0;
+      end
+    end
 
-    if (reset_pin) m_event = 0;
-    e_acc   = accept_pin && (m_run == RUN_RUNNING);
-    e_event = int'(m_event);
-    if (e_acc && entered) m_enter_accepts++;
-    if (e_acc && marker && reset_pin) begin
-      m_marker_accepts++;
-      if (e_event != 0) fail("model numbered the accept of an event-counter reset crossing");
+    // Accept of the crossing
+    if (p_crossing) begin
+      if (p_reset) m_event = 0;
+      e_acc   = p_accept && (m_run == RUN_RUNNING);
+      e_event = int'(m_event);
+      if (e_acc && entered) m_enter_accepts++;
+      if (e_acc && p_marker && p_reset) begin
+        m_marker_accepts++;
+        if (e_event != 0) fail("model numbered the accept of an event-counter reset crossing");
+      end
+      if (e_acc) begin
+        m_event++;
+        m_accepts++;
+      end
     end
-    if (e_tag_checked && m_offset_active != 0 && data_orbit != m_orbit) m_offset_borrows++;
-    if (e_acc) begin
-      m_event++;
-      m_accepts++;
-    end
+    p_crossing = 0;
   endtask
 
   // Commit takes the shadow after the crossing of the boundary
@@ -576,8 +630,8 @@ module tb_ctrl;
       end
       if (cfg_commit !== e_commit && !m_length_window && cycle > m_last_window_cycle + 2)
         fail($sformatf("cfg_commit %0b, expected %0b", cfg_commit, e_commit));
-      if (run_state !== run_delayed[1] && !m_command_open) begin
-        fail($sformatf("run state %0d, expected %0d", run_state, run_delayed[1]));
+      if (run_state !== run_expected) begin
+        fail($sformatf("run state %0d, expected %0d", run_state, run_expected));
       end
       if (glue_acc_valid !== glue_expected.valid
           || (glue_acc_valid && (glue_acc_seq !== glue_expected.seq
@@ -638,8 +692,11 @@ module tb_ctrl;
         if (m_length_next <= m_bcn + 1) m_length_phases[m_phase] = 1;
       end
     end
-    run_delayed[1] = run_delayed[0];
-    run_delayed[0] = m_run;
+    run_expected = m_run;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) model_run_step(u_dut.u_run_ctrl.start_i, u_dut.u_run_ctrl.stop_i);
   end
 
   // --------------------------------------------------------------------------
@@ -732,20 +789,25 @@ module tb_ctrl;
           ));
   endtask
 
-  // Run command with the model told about it
+  // A run command must reach the run control exactly once before its
+  // response, and a refused one never
   task automatic run_command(input int bit_index, input bit exp_err);
-    m_command_open = !exp_err;
+    int  starts_before;
+    int  stops_before;
+    bit  is_start;
+    starts_before = m_start_landings;
+    stops_before = m_stop_landings;
+    is_start = (bit_index == CONTROL_START_BIT);
+    m_command_issue = longint'(cycle);
     apb_write(CONTROL_ADDR, 32'(1) << bit_index, exp_err);
-    if (!exp_err && !last_err) begin
-      if (bit_index == CONTROL_START_BIT) begin
-        m_run = RUN_STARTING;
-        m_copied = 0;
-      end
-      if (bit_index == CONTROL_STOP_BIT) m_run = RUN_STOPPING;
-      run_delayed = '{m_run, m_run};
+    check(m_start_landings - starts_before == ((is_start && !exp_err) ? 1 : 0)
+          && m_stop_landings - stops_before == ((!is_start && !exp_err) ? 1 : 0),
+          $sformatf("CONTROL bit %0d reached the run control %0d times", bit_index,
+                    m_start_landings - starts_before + m_stop_landings - stops_before));
+    if (!exp_err) begin
+      m_command_latency = (is_start ? m_start_edge : m_stop_edge) - m_command_issue;
     end
     repeat (2) @(posedge clk);
-    m_command_open = 0;
   endtask
 
   task automatic write_offset(input int value);
@@ -1273,12 +1335,202 @@ module tb_ctrl;
     end
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // Run commands against an orbit boundary
+  // --------------------------------------------------------------------------
+  // Observed at the edge where the run control samples its inputs: the state
+  // it leaves, the accept of a crossing that starts there and the copy it
+  // decides.
+  bit         sweep_watch = 1'b0;
+  run_state_e obs_state                   [longint];
+  bit         obs_accept                  [longint];
+  bit         obs_commit                  [longint];
+  bit         start_offsets               [-SWEEP_SPAN:SWEEP_SPAN];
+  bit         stop_offsets                [-SWEEP_SPAN:SWEEP_SPAN];
+
+  always @(posedge clk) begin
+    if (sweep_watch && rst_n) begin
+      obs_state[longint'(cycle)-1] = run_state;
+      obs_commit[longint'(cycle)-1] = cfg_commit;
+      if (xing_start) obs_accept[longint'(cycle)] = acc_valid;
+    end
+  end
+
+  function automatic longint first_state(input run_state_e state, input longint from);
+    foreach (obs_state[e]) begin
+      if (e >= from && obs_state[e] == state) return e;
+    end
+    return -1;
+  endfunction
+
+  function automatic string from_boundary(input longint edge_seen, input longint boundary);
+    if (edge_seen < 0) return "never";
+    return $sformatf("at boundary + %0d", edge_seen - boundary);
+  endfunction
+
+  function automatic longint first_accept();
+    foreach (obs_accept[e]) begin
+      if (obs_accept[e]) return e;
+    end
+    return -1;
+  endfunction
+
+  // Issues a run command aimed at landing offset cycles after an orbit
+  // boundary and returns the boundary and the offset actually reached
+  task automatic aimed_command(input int bit_index, input int offset, output longint boundary,
+                               output int landed);
+    longint period;
+    longint issue;
+    period   = longint'(CROSSING_CYCLES * m_len);
+    boundary = m_boundary_edge + period;
+    issue    = boundary + offset - m_command_latency;
+    while (boundary - 2 * CROSSING_CYCLES - 2 <= longint'(cycle) || issue < longint'(cycle) + 4)
+    begin
+      boundary += period;
+      issue += period;
+    end
+    obs_state.delete();
+    obs_accept.delete();
+    obs_commit.delete();
+    sweep_watch = 1;
+    while (longint'(cycle) < issue) @(posedge clk);
+    run_command(bit_index, 1'b0);
+    landed = int'(((bit_index == CONTROL_START_BIT) ? m_start_edge : m_stop_edge) - boundary);
+  endtask
+
+  // From IDLE, the boundary at B and START landing at B + d. A START before
+  // B is copied at B and runs from B + P. From d = 0 on, B copies as an IDLE
+  // boundary, B + P copies again and the run starts at B + 2P.
+  task automatic sweep_start(input int offset);
+    longint boundary;
+    longint period;
+    longint running_edge;
+    int     landed;
+    string  tag;
+    run_state_e state_after;
+    if (m_run != RUN_IDLE) fail("test timing: START sweep outside IDLE");
+    aimed_command(CONTROL_START_BIT, offset, boundary, landed);
+    period = longint'(CROSSING_CYCLES * m_len);
+    while (longint'(cycle) <= boundary + 2 * period + 2 * CROSSING_CYCLES) @(posedge clk);
+    sweep_watch = 0;
+
+    running_edge = boundary + ((landed < 0) ? period : 2 * period);
+    state_after  = (landed > 0) ? RUN_IDLE : RUN_STARTING;
+    tag          = $sformatf("START at offset %0d", landed);
+    if (landed >= -SWEEP_SPAN && landed <= SWEEP_SPAN) start_offsets[landed] = 1;
+    check(obs_state.exists(boundary) && obs_state[boundary] == state_after, $sformatf(
+          "%s: run state %0d after the boundary, expected %0d", tag, obs_state[boundary],
+          state_after));
+    check(obs_commit.exists(boundary) && obs_commit[boundary], $sformatf(
+          "%s: boundary did not copy the physics set", tag));
+    check(obs_commit.exists(boundary + period) && obs_commit[boundary + period] == (landed >= 0),
+          $sformatf("%s: copy at the next boundary %0b, expected %0b", tag,
+                    obs_commit[boundary+period], landed >= 0));
+    check(first_state(RUN_RUNNING, boundary) == running_edge, $sformatf(
+          "%s: RUNNING %s, expected at boundary + %0d", tag,
+          from_boundary(first_state(RUN_RUNNING, boundary), boundary), running_edge - boundary));
+    check(first_accept() == running_edge, $sformatf(
+          "%s: first accept taken %s, expected at boundary + %0d", tag,
+          from_boundary(first_accept(), boundary),
+          running_edge - boundary));
+  endtask
+
+  // From RUNNING, the boundary at B and STOP landing at L = B + d. A STOP
+  // up to B acts before the boundary, so B ends the run. A later one runs
+  // in STOPPING until B + P. Exactly the crossings before L take accepts.
+  task automatic sweep_stop(input int offset);
+    longint boundary;
+    longint period;
+    longint idle_edge;
+    longint crossing;
+    int     landed;
+    string  tag;
+    run_state_e state_after;
+    if (m_run != RUN_RUNNING) fail("test timing: STOP sweep outside RUNNING");
+    aimed_command(CONTROL_STOP_BIT, offset, boundary, landed);
+    period = longint'(CROSSING_CYCLES * m_len);
+    while (longint'(cycle) <= boundary + period + 2 * CROSSING_CYCLES) @(posedge clk);
+    sweep_watch = 0;
+
+    idle_edge   = (landed <= 0) ? boundary : boundary + period;
+    state_after = (landed <= 0) ? RUN_IDLE : RUN_RUNNING;
+    tag         = $sformatf("STOP at offset %0d", landed);
+    if (landed >= -SWEEP_SPAN && landed <= SWEEP_SPAN) stop_offsets[landed] = 1;
+    check(obs_state.exists(boundary) && obs_state[boundary] == state_after, $sformatf(
+          "%s: run state %0d after the boundary, expected %0d", tag, obs_state[boundary],
+          state_after));
+    check(first_state(RUN_IDLE, boundary - 2 * CROSSING_CYCLES) == idle_edge, $sformatf(
+          "%s: IDLE %s, expected at boundary + %0d", tag,
+          from_boundary(first_state(RUN_IDLE, boundary - 2 * CROSSING_CYCLES), boundary),
+          idle_edge - boundary));
+    for (int k = -2; k <= 2; k++) begin
+      crossing = boundary + k * CROSSING_CYCLES;
+      check(obs_accept.exists(crossing) && obs_accept[crossing] == (crossing < m_stop_edge),
+            $sformatf("%s: accept of the crossing at boundary + %0d taken %0b, expected %0b", tag,
+                      k * CROSSING_CYCLES, obs_accept[crossing], crossing < m_stop_edge));
+    end
+    for (longint e = boundary + period + CROSSING_CYCLES; e > idle_edge; e--) begin
+      if (obs_accept.exists(e) && obs_accept[e]) begin
+        fail($sformatf("%s: accept taken at boundary + %0d after the run ended", tag, e - boundary));
+      end
+    end
+  endtask
+
+  // Each START lands at one offset from a boundary and each STOP at another,
+  // and the aim moves with the measured latency of the command path
+  task automatic test_boundary_commands();
+    int attempts;
+    int start_target;
+    int stop_target;
+    int errors_before;
+    bit done;
+    $display("-- START and STOP swept across an orbit boundary");
+    start_offsets = '{default: 0};
+    stop_offsets  = '{default: 0};
+    accept_percent = 100;
+    after_boundary();
+    attempts = 0;
+    do begin
+      start_target = SWEEP_SPAN + 1;
+      stop_target  = SWEEP_SPAN + 1;
+      for (int d = SWEEP_SPAN; d >= -SWEEP_SPAN; d--) begin
+        if (!start_offsets[d]) start_target = d;
+        if (!stop_offsets[d]) stop_target = d;
+      end
+      if (start_target > SWEEP_SPAN) start_target = 0;
+      if (stop_target > SWEEP_SPAN) stop_target = 0;
+      errors_before = errors;
+      sweep_start(start_target);
+      if (errors == errors_before) sweep_stop(stop_target);
+      attempts++;
+      done = 1;
+      foreach (start_offsets[d]) done &= start_offsets[d] && stop_offsets[d];
+    end while (!done && attempts < SWEEP_ATTEMPTS && errors == errors_before);
+
+    // The model and the design part ways after a failed run
+    if (errors != errors_before) begin
+      $display("sweep ended after the failed run");
+      return;
+    end
+    check(done, $sformatf("offsets not reached, START %p, STOP %p", start_offsets, stop_offsets));
+    $display("%0d runs to land START and STOP at offsets %0d to %0d", attempts, -SWEEP_SPAN,
+             SWEEP_SPAN);
+    accept_percent = 0;
+    crossings(3);
+    apb_expect(EVENT_COUNT_ADDR, 32'(m_event));
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
     busy = 1'b0;
-    m_command_open = 0;
+    m_start_landings = 0;
+    m_stop_landings = 0;
+    m_boundary_edge = 0;
+    m_command_latency = 8;
+    run_expected = RUN_IDLE;
     m_offset_write_open = 0;
     m_boundaries = 0;
     m_crossings = 0;
@@ -1324,6 +1576,7 @@ module tb_ctrl;
     test_registers();
     start_timing(16, 2);
     test_glitches();
+    test_boundary_commands();
 
     if (tag_checks < m_crossings / 2) fail($sformatf("only %0d tags checked", tag_checks));
     $display("checks %0d, crossings %0d, tags %0d, accepts %0d, errors %0d", checks, m_crossings,
