@@ -699,6 +699,11 @@ registers from their shadow to their active set, and the next one moves the
 state to RUNNING. STOP moves RUNNING to STOPPING, and the next orbit boundary
 moves it to IDLE. In IDLE every orbit boundary also copies the whole physics
 set, so settings written in IDLE take effect from the next orbit boundary.
+A STOP that reaches the run control in the same core cycle as an orbit boundary
+acts before the boundary, so that boundary moves the state to IDLE and the
+accept of its crossing is not taken. A START in the same cycle as a boundary
+acts after it, so that boundary copies the physics set as every IDLE boundary
+does, and STARTING copies again at its own first boundary.
 A physics write that reaches its register in the same core cycle as a copy is
 not part of that copy. Crossings in flight during a copy can see parts of both
 sets, which happens only outside RUNNING. A lane receiver takes copied

@@ -633,9 +633,10 @@ asserts ``rst_ni`` between clock edges.
 ==========================================
 
 The tests below check the crossing phase, the run-state edges and the orbit
-length at the top level. They run on the small build, and the reference model
+length. The top-level tests run on the small build, and the reference model
 checks every output frame and event and every RO_LOST, RO_EVENTS and
-EVENT_COUNT read.
+EVENT_COUNT read. ``unit-ctrl`` runs ``dbk_ctrl`` alone against the timing and
+run-state model of its own testbench.
 
 .. table:: Crossing timing tests
 
@@ -655,6 +656,14 @@ EVENT_COUNT read.
                                    the crossing that enters RUNNING and the next one, then in the
                                    last crossing of STOPPING, the crossing that leaves it and the
                                    next one. Exactly the two accepts in RUNNING give events.
+   ``unit-ctrl`` (boundary sweep)  With ORBIT_LENGTH 16 and an accept in every crossing, START
+                                   from IDLE and then STOP from RUNNING reach the run control at
+                                   each offset from 12 cycles before to 12 cycles after the
+                                   phase-0 cycle of a boundary crossing, one run per offset. The
+                                   state after the boundary, the copies at it and at the next
+                                   boundary, the first cycle of RUNNING or IDLE and the accepts
+                                   of the five crossings around the boundary are compared with
+                                   the rule of Interface, section 11.2.
    ``top-orbit_length_phase``      In IDLE, ORBIT_LENGTH is shortened from 200 at BCN 40 to 41
                                    (the BCN is the new ORBIT_LENGTH - 1) and to 20 (above it),
                                    with the write started at each of nine consecutive cycles, and
