@@ -17,6 +17,10 @@ module dbk_ram_sp #(
 
   `include "dbk_assert.svh"
 
+  // Read data is valid only in the cycle after an enabled read and unknown in
+  // every other cycle, also after a write, because the macro output is not
+  // held. A requester must use or register the data in that cycle.
+
 `ifdef DBK_ASAP7_MACROS
 
   // --------------------------------------------------------------------------
@@ -88,16 +92,40 @@ module dbk_ram_sp #(
   logic [WIDTH-1:0] rdata_q;
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (we_i) begin
-        mem[addr_i] <= wdata_i;
-      end else begin
-        rdata_q <= mem[addr_i];
-      end
+    if (en_i && we_i) begin
+      mem[addr_i] <= wdata_i;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (en_i && !we_i) begin
+      rdata_q <= mem[addr_i];
+    end
+  end
+
+`ifdef SYNTHESIS
   assign rdata_o = rdata_q;
+`else
+  // An explicit X gets one value at start-up in Verilator, which a held word
+  // can match. Read data that is not valid is therefore replaced by a
+  // free-running pseudo-random word, which a reader of held data cannot miss.
+  localparam int NOISE_COPIES = (WIDTH + 63) / 64;
+
+  logic        read_q;
+  logic [63:0] noise_q = 64'h9e37_79b9_7f4a_7c15;
+  logic [63:0] noise_a;
+  logic [63:0] noise_b;
+
+  assign noise_a = noise_q ^ (noise_q << 13);
+  assign noise_b = noise_a ^ (noise_a >> 7);
+
+  always_ff @(posedge clk_i) begin
+    read_q  <= en_i && !we_i;
+    noise_q <= noise_b ^ (noise_b << 17);
+  end
+
+  assign rdata_o = read_q ? rdata_q : WIDTH'({NOISE_COPIES{noise_q}});
+`endif
 
 `endif
 

@@ -416,7 +416,12 @@ module dbk_spy
   logic     [             OUT_WIDTH-1:0] out_merged_row;
   logic     [             OUT_WIDTH-1:0] out_rdata;
 
-  assign bus_ram_read = (bus_state_q == BUS_READ);
+  // The row is read again in every cycle up to the write, because RAM read
+  // data is valid only in the cycle after a read. This adds no flops, where a
+  // register of the whole row would add one per bit, and leaves the merge path
+  // from the RAM output to its write data as it was.
+  assign bus_ram_read = (bus_state_q == BUS_READ) || (bus_state_q == BUS_GROUP)
+      || (bus_state_q == BUS_WORD);
   assign bus_ram_write = (bus_state_q == BUS_WRITE);
   assign merged_word = (old_word_q & ~bus_mask_q) | (bus_wdata_q & bus_mask_q);
   assign in_row_padded = (IN_GROUPS * WORD_GROUP_W)'(in_rdata);
