@@ -498,6 +498,78 @@ module tb_spy;
     check_out_rows();
   endtask
 
+  // A row the model does not know is first filled word by word
+  task automatic fill_in_row(input int row);
+    logic [31:0] value;
+    for (int k = 0; k < IN_BUS_WORDS; k++) begin
+      value = $urandom();
+      write_ok(in_addr(row, k), value);
+      model_in[row][k*32+:32] = value;
+    end
+    known_in[row] = 1;
+  endtask
+
+  task automatic fill_out_row(input int row);
+    logic [31:0] value;
+    for (int k = 0; k < OUT_BUS_WORDS; k++) begin
+      value = $urandom();
+      write_ok(out_addr(row, k), value);
+      model_out[row][k*32+:32] = value;
+    end
+    known_out[row] = 1;
+  endtask
+
+  function automatic logic [31:0] merge_strobes(input logic [31:0] old_value,
+                                                input logic [31:0] value, input logic [3:0] strb);
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b]) old_value[b*8+:8] = value[b*8+:8];
+    end
+    return old_value;
+  endfunction
+
+  // One word written, then every word of its row read back
+  task automatic test_single_word_writes(input string label);
+    int          in_rows       [3];
+    int          in_words      [3];
+    int          out_rows      [3];
+    int          out_words     [3];
+    logic [ 3:0] strobes       [3];
+    logic [31:0] value;
+    int          errors_before;
+    $display("-- single word writes leave the rest of the row, %s", label);
+    in_rows = '{0, 76, IN_ROWS - 1};
+    in_words = '{0, 37, IN_BUS_WORDS - 1};
+    out_rows = '{3, 150, OUT_ROWS - 1};
+    out_words = '{7, 0, 4};
+    strobes = '{4'hF, 4'b0110, 4'hF};
+    errors_before = errors;
+
+    for (int i = 0; i < 3; i++) begin
+      if (!known_in[in_rows[i]]) fill_in_row(in_rows[i]);
+      value = $urandom();
+      write_ok(in_addr(in_rows[i], in_words[i]), value, 0, strobes[i]);
+      model_in[in_rows[i]][in_words[i]*32+:32] =
+          merge_strobes(model_in[in_rows[i]][in_words[i]*32+:32], value, strobes[i]);
+      for (int k = 0; k < IN_BUS_WORDS; k++) begin
+        read_expect(in_addr(in_rows[i], k), model_in[in_rows[i]][k*32+:32]);
+      end
+    end
+
+    for (int i = 0; i < 3; i++) begin
+      if (!known_out[out_rows[i]]) fill_out_row(out_rows[i]);
+      value = $urandom();
+      write_ok(out_addr(out_rows[i], out_words[i]), value, 0, strobes[i]);
+      model_out[out_rows[i]][out_words[i]*32+:32] =
+          merge_strobes(model_out[out_rows[i]][out_words[i]*32+:32], value, strobes[i]);
+      for (int k = 0; k < OUT_BUS_WORDS; k++) begin
+        read_expect(out_addr(out_rows[i], k), model_out[out_rows[i]][k*32+:32]);
+      end
+    end
+
+    check(errors == errors_before, $sformatf(
+          "single word writes, %s: %0d words differ", label, errors - errors_before));
+  endtask
+
   task automatic test_conflicts();
     logic [IN_WIDTH-1:0] saved;
     $display("-- access conflicts");
@@ -732,8 +804,10 @@ module tb_spy;
     capture(0, cfg, 1, 0, 0);
 
     test_arming_rules();
+    test_single_word_writes("spy idle");
     test_window_writes();
     test_playback();
+    test_single_word_writes("after playback");
     test_conflicts();
     test_restarted_crossing();
 
