@@ -13,13 +13,15 @@ module fakeram7_256x256 (
 
   reg [255:0] mem [0:255];
 
+  // Output unknown unless enabled, old word on a write
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
       end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {256{1'bx}};
     end
   end
 

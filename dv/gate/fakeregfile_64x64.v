@@ -27,9 +27,12 @@ module fakeregfile_64x64 (
     end
   end
 
+  // Output unknown unless read enabled
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= {64{1'bx}};
     end
   end
 
