@@ -2,7 +2,8 @@
 // fv_ram_1r1w.sv : 1R1W RAM with solver-chosen read data
 // ============================================================================
 
-// Stands in for dbk_ram_1r1w in the proofs, with free read data
+// Stands in for dbk_ram_1r1w in the proofs, with read data free in every
+// cycle, so that no proof counts on data held between reads
 module dbk_ram_1r1w #(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 64,
@@ -18,17 +19,10 @@ module dbk_ram_1r1w #(
 );
 
   logic [WIDTH-1:0] free_data;
-  logic [WIDTH-1:0] rdata_q;
 
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= free_data;
-    end
-  end
-
-  assign rdata_o = rdata_q;
+  assign rdata_o = free_data;
 
   logic unused;
-  assign unused = ^{we_i, waddr_i, wdata_i, raddr_i};
+  assign unused = ^{clk_i, we_i, waddr_i, wdata_i, re_i, raddr_i};
 
 endmodule

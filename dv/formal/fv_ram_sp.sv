@@ -3,7 +3,8 @@
 // ============================================================================
 
 // Stands in for dbk_ram_sp in the proofs. Read data is left undriven and made
-// free by the proof script, so a proof holds for any RAM contents.
+// free by the proof script in every cycle, so a proof holds for any RAM
+// contents and does not count on data held between reads.
 module dbk_ram_sp #(
     parameter  int DEPTH  = 512,
     parameter  int WIDTH  = 64,
@@ -18,17 +19,10 @@ module dbk_ram_sp #(
 );
 
   logic [WIDTH-1:0] free_data;
-  logic [WIDTH-1:0] rdata_q;
 
-  always_ff @(posedge clk_i) begin
-    if (en_i && !we_i) begin
-      rdata_q <= free_data;
-    end
-  end
-
-  assign rdata_o = rdata_q;
+  assign rdata_o = free_data;
 
   logic unused;
-  assign unused = ^{addr_i, wdata_i};
+  assign unused = ^{clk_i, en_i, we_i, addr_i, wdata_i};
 
 endmodule
