@@ -355,6 +355,15 @@ also take seven macros (five for 48 x 1280 and two for 16 x 512), so the
 derandomizer keeps whole records and the serializer needs one read per
 crossing of a window.
 
+The RAM wrappers (``dbk_ram_sp`` and ``dbk_ram_1r1w``) give valid read data
+only in the cycle after an enabled read. In every other cycle, also after a
+write, the read data is unknown, because the macros do not hold their output.
+A requester must use or register the data in that cycle, as the copy engine and
+the serializer do.
+Outside synthesis the behavioral model drives a new pseudo-random word in each
+of those cycles, so that a requester that relies on held data fails in
+simulation.
+
 6.2 Accept and copy
 -------------------
 

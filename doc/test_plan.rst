@@ -519,7 +519,8 @@ crossings of each clamp direction from its own sums of the arrays it sends.
 =======================================
 
 The spy and playback rules of the specification, and its rule for PRDATA on
-writes and refused reads, are checked by the top-level tests below. The
+writes and refused reads, are checked by the spy unit test and the top-level
+tests below. The
 reference model compares every spy word that it can predict, every played
 crossing and every output frame, and the PRDATA of every write and refused
 read in every top-level test. The testbench makes the checks named in the third
@@ -530,6 +531,12 @@ column on its own.
    =========================  =======  ===============================================  =======================================
    Make target                Build    Testbench checks                                 Cover points hit
    =========================  =======  ===============================================  =======================================
+   ``unit-spy``               default  A write of one word, all four strobes or two,    Not measured
+                                       to input rows 0, 76 and 143 and output rows 3,
+                                       150 and 287, with the spy idle and after
+                                       playback. Every word of the row is then read
+                                       and compared with the testbench model, so any
+                                       other word that changed fails the test
    ``top-spy``                small    Armed and triggered bits for every trigger       ``cp_spy_in_*``, ``cp_spy_out_*``,
                                        source, refused window accesses while armed      ``cp_pslverr_out_window``
    ``top-spy_default``        default  As ``top-spy``                                   As ``top-spy``
