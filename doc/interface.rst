@@ -88,8 +88,10 @@ belongs to ``pclk_i``.
 ---------------------
 
 ``pclk_i`` may run at any frequency up to that of ``clk_i`` with no phase
-relation. Both resets are asserted asynchronously and released synchronously
-inside the block.
+relation, and may stop only between APB transfers. Both resets are asserted
+asynchronously and released synchronously inside the block. The core leaves
+reset two to three cycles after ``rst_ni`` rises and ignores its inputs until
+then.
 
 A core reset returns every core register, including all configuration, to its
 reset value. While the core is in reset the trigger path, the output lanes and
@@ -532,8 +534,8 @@ words and words 20 to 27 the tau words, with the contents given below.
    2      [15:0] ET, [31:16] HT, [47:32] Ex, [63:48] Ey
    3-10   jets, jet 2i in [31:0] and jet 2i+1 in [63:32] of word 3+i
    11-18  clusters, likewise from word 11
-   19     [0] ET flag, [1] HT flag, [2] Ex flag, [3] Ey flag, [4] any jet sat,
-          [5] any cluster sat, [6] any tau sat, [63:7] 0
+   19     [0] ET flag, [1] HT flag, [2] Ex flag, [3] Ey flag, [4] any reported jet
+          sat, [5] any reported cluster sat, [6] any reported tau sat, [63:7] 0
    20-27  taus, tau 2i in [31:0] and tau 2i+1 in [63:32] of word 20+i
    =====  ========================================================================
 
@@ -548,7 +550,8 @@ effect in its own crossing, so an accept in the crossing that enters RUNNING is
 taken and one in the crossing that leaves STOPPING is not. An accept in the
 crossing of sequence number q triggers crossing t = q - L1_LATENCY and reads
 out the window of crossings t - PRE to t + POST (sequence numbers mod 512),
-where PRE and POST come from READOUT_WINDOW. Each taken accept occupies one of
+where PRE and POST come from READOUT_WINDOW. An accept whose phase-0 cycle is c
+is taken in cycle c + 2. Each taken accept occupies one of
 16 derandomizer slots from the cycle it is taken until the last word of its
 event is accepted on the readout port. ``busy_o`` is high while fewer than four
 slots are free. A slot freed by the last word of an event taken in cycle x is
@@ -618,10 +621,10 @@ the entry that holds the oldest crossing. The trigger sources are a
 SPY_CONTROL command and, as enabled in IN_SPY_CONFIG, an accept, a lane failure
 or a data BCN equal to IN_SPY_CONFIG's crossing number. The first trigger of an
 arming counts and later ones are ignored. A command or accept trigger counts for
-the crossing being recorded when it arrives, or the next one, which for the
-input spy is three to four crossings after the crossing of the accept's data,
-so IN_POST must be at least 4 to keep the accepted crossing. A lane-failure or
-BCN trigger counts for its own crossing.
+the crossing being recorded when it arrives, or the next one. For an accept in
+crossing q, the input spy counts it for crossing q - 4 or q - 3, so IN_POST must
+be at least 4 to keep crossing q. A lane-failure or BCN trigger counts for its
+own crossing.
 
 Arming a spy sets its armed bit and clears its triggered bit in SPY_STATUS.
 An accept triggers a spy only in RUNNING, where it does so whether or not it
@@ -640,7 +643,8 @@ not recorded.
 
 The output spy records the four output lanes (lane k in bits [64k+63:64k]) in a
 ring of 32 crossings (288 rows), with the same rules and its own
-OUT_SPY_CONFIG.
+OUT_SPY_CONFIG. An accept counts for the frame on the output lanes in its
+phase-0 cycle, or the next one.
 
 10.3 Playback
 -------------
@@ -654,7 +658,9 @@ stops the played words at once, even within a frame. The frame checks stay
 active. The expected crossing number of a crossing in playback is the
 crossing-number field of the frame played on lane 0 in that crossing. It reaches
 the receivers between cycles c + 1 and c + 8 of the crossing whose phase-0 cycle
-is c. The crossing labels of section 3.2 are unchanged.
+is c. A crossing in which the crossing-number field of lane 0 was not played
+expects the low eight bits of its data BCN. The crossing labels of section 3.2
+are unchanged.
 
 10.4 Access rules
 -----------------
@@ -700,7 +706,11 @@ state to RUNNING. STOP moves RUNNING to STOPPING, and the next orbit boundary
 moves it to IDLE. In IDLE every orbit boundary also copies the whole physics
 set, so settings written in IDLE take effect from the next orbit boundary.
 A physics write that reaches its register in the same core cycle as a copy is
-not part of that copy. Crossings in flight during a copy can see parts of both
+not part of that copy. A copy acts in cycle c + 2, where c is the phase-0 cycle
+of the crossing of its orbit boundary. A physics write whose transfer ends
+before cycle c is part of the copy, and one whose transfer starts after cycle
+c + 2 is not.
+Crossings in flight during a copy can see parts of both
 sets, which happens only outside RUNNING. A lane receiver takes copied
 LOCK_GOOD and LOCK_BAD values from one frame on. Every earlier frame is judged
 with the old values and every later frame with the new ones, and that first
@@ -730,7 +740,7 @@ The control and status registers are listed below.
    0x00024   ORBIT_ERRORS    RO    [15:0] unexpected orbit markers, saturating               0
    0x00100   RO_STATUS       RO    [4:0] free derandomizer slots, [5] busy                   16
    0x00104   RO_LOST         RO    [31:0] dropped accepts, saturating                        0
-   0x00108   RO_EVENTS       RO    [31:0] events sent, saturating                            0
+   0x00108   RO_EVENTS       RO    [31:0] events whose last word was accepted, saturating    0
    0x00200   SPY_CONTROL     WO    [0] IN_ARM, [1] IN_TRIGGER, [2] OUT_ARM, [3] OUT_TRIGGER  0
    0x00204   PLAYBACK        RW    [0] enable                                                0
    0x00208   IN_SPY_CONFIG   RW    [0] on accept, [1] on lane failure, [2] on BCN,           0
