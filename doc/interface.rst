@@ -150,8 +150,7 @@ The first orbit marker after a core reset sets the BCN of its crossing to 0 at
 once and counts as an orbit boundary. After that, a marker in a crossing whose
 BCN is 0 is expected. A marker in any other crossing is counted in
 ORBIT_ERRORS and changes nothing else, unless markers arrive at the same new
-position, each ORBIT_LENGTH crossings after the previous one, on
-STROBE_CONFIRM consecutive orbits. The last of them then sets the BCN of its
+BCN on STROBE_CONFIRM consecutive orbits. The last of them then sets the BCN of its
 crossing to 0 and counts as an orbit boundary. The markers that confirm a move
 are also counted in ORBIT_ERRORS. An unconfirmed marker never changes the BCN,
 the orbit counter or the run state.
