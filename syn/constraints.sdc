@@ -5,12 +5,15 @@
 # ----------------------------------------------------------------------------
 # Budgets in ps
 # ----------------------------------------------------------------------------
+# The output minimum is the negative of the input minimum, so a block must
+# change its outputs no earlier than 50 ps after the clock, which is what
+# every receiving block assumes of its inputs.
 set core_period    2778
 set apb_period     2778
 set in_delay_max   556
 set in_delay_min   50
 set out_delay_max  556
-set out_delay_min  20
+set out_delay_min  [expr {-$in_delay_min}]
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -40,7 +43,14 @@ if {$has_apb} {
 # Port groups
 # ----------------------------------------------------------------------------
 set clock_names  {clk_i pclk_i}
-set reset_names  {rst_ni presetn_i core_rst_async_ni}
+set reset_names  {presetn_i core_rst_async_ni}
+
+# Only dbk_top takes the chip reset on rst_ni and holds the core reset
+# synchronizer. Every unit takes rst_ni from that synchronizer, so there it is
+# a synchronous input and is timed like the data inputs.
+if {[current_design] eq "dbk_top"} {
+  lappend reset_names rst_ni
+}
 set apb_names    {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
                   prdata_o pready_o pslverr_o}
 
@@ -104,8 +114,8 @@ if {$has_apb} {
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
-# Both resets assert asynchronously and are released only through the reset
-# synchronizers inside the block, so the ports themselves carry no timed path.
+# The asynchronous resets are released only through the reset synchronizers
+# inside the block, so the ports themselves carry no timed path.
 if {[llength $reset_ports] > 0} {
   set_input_delay -max $in_delay_max -clock clk_i $reset_ports
   set_input_delay -min $in_delay_min -clock clk_i $reset_ports

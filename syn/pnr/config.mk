@@ -121,7 +121,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 # Reset trees are not buffered until placement, so recovery and removal
-# checks are left out of the floorplan repair.
+# checks are left out of the floorplan step alone.
 export PRE_FLOORPLAN_TCL = $(DBK_REPO)/syn/pnr/floorplan_pre.tcl
 export POST_FINAL_REPORT_TCL = $(DBK_REPO)/syn/pnr/block_report.tcl
 

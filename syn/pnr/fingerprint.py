@@ -54,6 +54,7 @@ proc get_ports {args} {
   set patterns [lsearch -all -inline -not -exact $args -quiet]
   return [match_ports [concat $::inputs $::outputs] [join $patterns]]
 }
+proc current_design {} { return $::design }
 proc all_inputs {} { return $::inputs }
 proc all_outputs {} { return $::outputs }
 proc get_full_name {object} { return $object }
@@ -111,7 +112,7 @@ def top_ports(rtlil):
     match = TOP_MODULE.search(rtlil.decode())
     if not match:
         raise FingerprintError("no top module in the elaborated design")
-    ports = {"input": [], "output": [], "inout": []}
+    ports = {"design": match.group(1), "input": [], "output": [], "inout": []}
     for line in match.group(2).splitlines():
         port = PORT.match(line)
         if port:
@@ -123,7 +124,8 @@ def top_ports(rtlil):
 
 def block_constraints(sdc, ports, work):
     script = Path(work) / "standins.tcl"
-    script.write_text(f"set inputs {{{' '.join(ports['input'])}}}\n"
+    script.write_text(f"set design {{{ports['design']}}}\n"
+                      f"set inputs {{{' '.join(ports['input'])}}}\n"
                       f"set outputs {{{' '.join(ports['output'] + ports['inout'])}}}\n"
                       + SDC_STANDINS)
     result = subprocess.run(["tclsh", str(script), str(sdc)], capture_output=True, text=True)

@@ -2,4 +2,7 @@
 # floorplan_pre.tcl : floorplan timing setup
 # ============================================================================
 
+# The reset nets are still unbuffered here, so the floorplan repair leaves
+# recovery and removal alone. Every later step runs in its own OpenROAD
+# process with the checks on, as is the timer's default.
 set sta_recovery_removal_checks_enabled 0

@@ -16,8 +16,12 @@ import fingerprint
 
 BLOCK_KEYS = (
     "cells", "macros", "cell_area", "macro_area", "core_area", "utilization",
-    "nets", "routed_nets", "setup_WC", "hold_WC", "setup_BC", "hold_BC",
+    "nets", "routed_nets", "async_pins",
+    "setup_WC", "hold_WC", "recovery_pins_WC", "removal_pins_WC",
+    "setup_BC", "hold_BC", "recovery_pins_BC", "removal_pins_BC",
 )
+# Given only where the corner checked at least one reset pin
+RESET_KEYS = ("recovery_WC", "removal_WC", "recovery_BC", "removal_BC")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*"
                      r"Peak memory: (\d+)KB\.$")
 
@@ -25,7 +29,9 @@ COLUMNS = (
     "block", "commit", "fingerprint", "origin", "flow", "openroad", "yosys",
     "cells", "macros", "area_um2", "util_pct", "routed_nets", "nets", "drc",
     "setup_wc", "hold_wc", "setup_bc", "hold_bc", "run_min", "peak_gb",
+    "reset_pins", "reset_checked", "recovery_wc", "removal_wc", "recovery_bc", "removal_bc",
 )
+NOT_RECORDED = "not recorded"
 RUN_FILE = "run.json"
 
 
@@ -42,7 +48,7 @@ def read_block_report(path):
     values = {}
     for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) != 2 or fields[0] not in BLOCK_KEYS:
+        if len(fields) != 2 or fields[0] not in BLOCK_KEYS + RESET_KEYS:
             raise ReportError(f"{path}: cannot parse '{line}'")
         try:
             values[fields[0]] = float(fields[1])
@@ -103,6 +109,10 @@ def run_row(pnr_dir, build, block):
         "setup_wc": f"{report['setup_WC']:.1f}", "hold_wc": f"{report['hold_WC']:.1f}",
         "setup_bc": f"{report['setup_BC']:.1f}", "hold_bc": f"{report['hold_BC']:.1f}",
         "run_min": f"{seconds / 60:.1f}", "peak_gb": f"{peak_kb / 1048576:.1f}",
+        "reset_pins": int(report["async_pins"]),
+        "reset_checked": int(min(report[f"{check}_pins_{corner}"]
+                                 for check in ("recovery", "removal") for corner in ("WC", "BC"))),
+        **{key.lower(): f"{report[key]:.1f}" if key in report else "none" for key in RESET_KEYS},
     }
 
 
@@ -139,6 +149,18 @@ def misses(row):
             found.append(f"setup {corner.upper()}")
         if float(row[f"hold_{corner}"]) < 0:
             found.append(f"hold {corner.upper()}")
+    if NOT_RECORDED in (row["reset_pins"], row["reset_checked"]):
+        found.append("reset checks not recorded")
+        return found
+    if int(row["reset_pins"]) > 0 and int(row["reset_checked"]) == 0:
+        found.append("reset pins unchecked")
+    for corner in ("wc", "bc"):
+        for check in ("recovery", "removal"):
+            value = row[f"{check}_{corner}"]
+            if value == "none" and int(row["reset_pins"]) == 0:
+                continue
+            if value in ("none", NOT_RECORDED) or float(value) < 0:
+                found.append(f"{check} {corner.upper()}")
     return found
 
 
@@ -253,11 +275,16 @@ def record(args):
     sys.exit(1 if misses(row) else 0)
 
 
+def brief(value):
+    return "-" if value == NOT_RECORDED else value
+
+
 def check(args):
     rows, verdicts = tree_verdicts(args)
 
     header = (f"{'Block':<24} {'Commit':<8} {'Fingerprint':<17} {'Cells':>7} {'DRC':>4} "
-              f"{'Setup WC':>9} {'Hold WC':>8} {'Setup BC':>9} {'Hold BC':>8}  Result")
+              f"{'Setup WC':>9} {'Hold WC':>8} {'Setup BC':>9} {'Hold BC':>8} "
+              f"{'Rec WC':>7} {'Rem WC':>7} {'Rec BC':>7} {'Rem BC':>7}  Result")
     print(header)
     print("-" * len(header))
     for block in args.blocks:
@@ -267,7 +294,8 @@ def check(args):
             continue
         print(f"{block:<24} {row['commit']:<8} {row['fingerprint']:<17} {row['cells']:>7} "
               f"{row['drc']:>4} {row['setup_wc']:>9} {row['hold_wc']:>8} {row['setup_bc']:>9} "
-              f"{row['hold_bc']:>8}  {verdicts[block]}")
+              f"{row['hold_bc']:>8} {brief(row['recovery_wc']):>7} {brief(row['removal_wc']):>7} "
+              f"{brief(row['recovery_bc']):>7} {brief(row['removal_bc']):>7}  {verdicts[block]}")
     failed = [block for block in args.blocks if verdicts[block] != "pass"]
     print(f"{len(args.blocks) - len(failed)} passed, {len(failed)} failed")
     sys.exit(1 if failed else 0)
