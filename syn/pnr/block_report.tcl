@@ -69,7 +69,7 @@ puts $handle [format "routed_nets  %d" $routed]
 # number of pins checked. Asynchronous set and reset pins that no tie cell
 # drives are counted from the netlist, so that a block whose reset pins go
 # unchecked can be told from a block without any.
-if {!$sta_recovery_removal_checks_enabled} {
+if {!$::sta_recovery_removal_checks_enabled} {
   error "recovery and removal checks are off in the final report"
 }
 
