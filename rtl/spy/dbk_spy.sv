@@ -589,6 +589,12 @@ module dbk_spy
               clk_i, rst_ni)
   `DBK_ASSERT(spy_out_port_exclusive_a,
               $onehot0({out_write, !bus_in_q && (bus_ram_read || bus_ram_write)}), clk_i, rst_ni)
+  `DBK_ASSERT(spy_in_ram_idle_a,
+              in_ram_en |-> in_write || pb_play || (bus_in_q && (bus_ram_read || bus_ram_write)),
+              clk_i, rst_ni)
+  `DBK_ASSERT(spy_out_ram_idle_a,
+              out_ram_en |-> out_write || (!bus_in_q && (bus_ram_read || bus_ram_write)), clk_i,
+              rst_ni)
   `DBK_ASSERT(spy_capture_not_in_playback_a, !(in_armed && pb_enable_q), clk_i, rst_ni)
   `DBK_ASSERT(spy_request_when_idle_a,
               reg_req_i.valid && (req_ctrl || req_in || req_out) |-> bus_state_q == BUS_IDLE,
