@@ -525,6 +525,60 @@ class Checker:
         timeline.notes += notes
         return timeline
 
+    def resolve_stops(self, nominal):
+        """Pick, per STOP that meets crossings, the first crossing that sees it.
+
+        The STOP reaches the run control in some cycle of its transfer, so each
+        crossing that starts inside the transfer, or none of them, is tried as the
+        first one after it, with the choices of earlier STOPs kept and later ones
+        left open. A try scores the readout, counter, run-state and PSLVERR
+        mismatches it leaves, and the fewest wins. Every check then runs on the
+        chosen timeline, so an outcome that no single cycle gives fails.
+        """
+        choices = {}
+        notes = []
+        writes = nominal.stop_writes
+        for number, write in enumerate(writes):
+            later = [w.low for w in writes[number + 1:] if w.epoch == write.epoch]
+            end = later[0] if later else None
+            options = write.candidates + [None]
+            scores = []
+            for option in options:
+                trial = Timeline(self.build, self.logs, nominal.length_choices,
+                                 {**choices, write.line: option})
+                trial.run()
+                scores.append(self.stop_score(trial, write.low, end))
+            best = scores.index(min(scores))
+            choices[write.line] = options[best]
+            first = options[best]
+            taken = ("none in the transfer" if first is None else
+                     f"cycle {first}{' (orbit boundary)' if first in write.boundaries else ''}")
+            notes.append(f"STOP in cycles {write.low}..{write.high}"
+                         f"{', boundary at ' + str(write.boundaries[0]) if write.boundaries else ''}"
+                         f": first crossing after it {taken}, mismatches "
+                         f"{'/'.join(str(score) for score in scores)}"
+                         f"{' (tied)' if scores.count(min(scores)) > 1 else ''}")
+        timeline = Timeline(self.build, self.logs, nominal.length_choices, choices)
+        timeline.run()
+        timeline.notes += [note for note in nominal.notes if note not in timeline.notes] + notes
+        return timeline
+
+    def stop_score(self, trial, low=None, high=None):
+        """Mismatches of a trial timeline, those from cycle low to before high when given."""
+        readout = ReadoutCheck({})
+        readout.run(trial.epochs, self.logs.ro_words)
+        readout.check_status(trial.epochs, self.logs.apb)
+        counters = CounterCheck(self.build)
+        counters.timing_errors(trial.error_events)
+        for epoch in trial.epochs:
+            counters.readout(epoch.number, readout.drop_cycles.get(epoch.number, []),
+                             readout.sent_cycles.get(epoch.number, []))
+        counters.run(trial, self.logs.apb)
+        cycles = (readout.failure_cycles + counters.failure_cycles
+                  + [transfer.cycle for transfer, _ in trial.apb_mismatches])
+        return sum(1 for cycle in cycles if cycle is None or low is None
+                   or (cycle >= low and (high is None or cycle < high)))
+
     @staticmethod
     def length_note(write, taken, scores, tied):
         agreeing = (f", frames agreeing {'/'.join(str(score) for score in scores)}"
@@ -843,6 +897,8 @@ class Checker:
         timeline.run()
         if timeline.length_writes:
             timeline = self.resolve_lengths(timeline, seen)
+        if timeline.stop_writes:
+            timeline = self.resolve_stops(timeline)
         self.timeline = timeline
         self.failures += timeline.failures
         self.frames_seen = len(seen)

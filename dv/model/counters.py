@@ -56,6 +56,7 @@ class CounterCheck:
         self.skipped = 0
         self.cases = []
         self.failures = 0
+        self.failure_cycles = []
 
     def series_for(self, epoch, addr):
         key = (epoch, addr)
@@ -102,6 +103,7 @@ class CounterCheck:
     # ------------------------------------------------------------------------
     def fail(self, transfer, text):
         self.failures += 1
+        self.failure_cycles.append(transfer.cycle)
         if len(self.cases) < 8:
             self.cases.append((None, f"apb.log line {transfer.line} R {transfer.addr:05x}",
                                text, f"{transfer.data:08x}"))

@@ -41,10 +41,15 @@ RESET_SETTLE = 16
 COPY_EARLY = 100
 COPY_LATE  = 33
 
+# From a lock until the first read that delivers a slot, this many reads that
+# find no slot of their crossing read as unlocked, because their frames may have
+# completed before the lock
+PRELOCK_READS = 2
+
 
 class Lane:
     __slots__ = ("mode", "good", "history", "frame", "slots", "pointer", "bad_run",
-                 "bcn_run", "serial")
+                 "bcn_run", "serial", "prelock")
 
     def __init__(self):
         self.mode = HUNT
@@ -56,6 +61,7 @@ class Lane:
         self.bad_run = 0
         self.bcn_run = 0
         self.serial = 0
+        self.prelock = 0
 
     def clone(self):
         other = Lane.__new__(Lane)
@@ -68,6 +74,7 @@ class Lane:
         other.bad_run = self.bad_run
         other.bcn_run = self.bcn_run
         other.serial = self.serial
+        other.prelock = self.prelock
         return other
 
     def signature(self):
@@ -76,7 +83,7 @@ class Lane:
         slots = tuple(None if s is None else s[:4] for s in order)
         frame = None if self.frame is None else tuple(self.frame)
         return (self.mode, self.good, tuple(self.history), frame, slots, self.bad_run,
-                self.bcn_run)
+                self.bcn_run, self.prelock)
 
     # Framing
     def drop_lock(self):
@@ -147,6 +154,7 @@ class Lane:
         self.mode = LOCKED
         self.bad_run = 0
         self.bcn_run = 0
+        self.prelock = PRELOCK_READS
         self.store(words, True, True)
 
     # Alignment read
@@ -165,9 +173,17 @@ class Lane:
             delivered = self.slots[match]
             self.slots[match] = None
 
+        # Reads just after a lock
+        prelock = False
+        if locked and delivered is not None:
+            self.prelock = 0
+        elif locked and match is None and self.prelock > 0:
+            prelock = enabled
+            self.prelock -= 1
+
         if not enabled:
             status = STATUS_DISABLED
-        elif not locked:
+        elif not locked or prelock:
             status = STATUS_UNLOCKED
         elif delivered is None:
             status = STATUS_ALIGN if in_progress else STATUS_BCN
@@ -179,7 +195,7 @@ class Lane:
             status = STATUS_GOOD
 
         drop = False
-        if not locked:
+        if not locked or prelock:
             self.bcn_run = 0
         elif status == STATUS_BCN:
             self.bcn_run += 1

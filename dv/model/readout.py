@@ -66,9 +66,11 @@ class ReadoutCheck:
         self.held = {}
         self.peak = 0
         self.status_checked = 0
+        self.failure_cycles = []
 
-    def fail(self, crossing, field, expected, seen):
+    def fail(self, crossing, field, expected, seen, at=None):
         self.failures += 1
+        self.failure_cycles.append(at if crossing is None else crossing.cycle)
         if len(self.cases) < 8:
             self.cases.append((crossing, field, expected, seen))
 
@@ -150,7 +152,7 @@ class ReadoutCheck:
 
         for event in events[pointer:]:
             self.fail(None, f"event at cycle {event[0][0]}", "no event",
-                      f"event {event[0][1] & 0xFFFFFFFF} with no accept")
+                      f"event {event[0][1] & 0xFFFFFFFF} with no accept", at=event[0][0])
         self.held[epoch.number] = sorted(
             [(cycle, 1) for cycle in self.held.get(epoch.number, [])] +
             [(f + 1, -1) for f in freed if f is not None])
@@ -203,7 +205,8 @@ class ReadoutCheck:
                     allowed = {int(DERAND_SLOTS - v < BUSY_FREE_SLOTS) for v in values}
                     if busy not in allowed:
                         self.fail(None, f"apb.log line {transfer.line} STATUS busy",
-                                  "/".join(str(b) for b in sorted(allowed)), f"{transfer.data:08x}")
+                                  "/".join(str(b) for b in sorted(allowed)), f"{transfer.data:08x}",
+                                  at=transfer.cycle)
                     continue
                 free = transfer.data & 0x1F
                 busy = transfer.data >> 5 & 1
@@ -211,7 +214,7 @@ class ReadoutCheck:
                         or busy != (free < BUSY_FREE_SLOTS)):
                     self.fail(None, f"apb.log line {transfer.line} RO_STATUS",
                               "/".join(f"{DERAND_SLOTS - v} free" for v in sorted(values)),
-                              f"{transfer.data:08x}")
+                              f"{transfer.data:08x}", at=transfer.cycle)
 
     def compare(self, epoch, crossing, event):
         physics = crossing.physics

@@ -22,7 +22,8 @@ from counters import CounterCheck
 from independent import IndependentCheck
 from frames import (crc16_bits, frame_crc_field, link_crc, link_crc_payload,
                     make_link_frame, object_word, output_frame, record_words)
-from links import STATUS_CRC, STATUS_GOOD, STATUS_MARKER, STATUS_UNLOCKED, Lane
+from links import (STATUS_BCN, STATUS_CRC, STATUS_GOOD, STATUS_MARKER, STATUS_UNLOCKED, Lane,
+                   run_lane)
 from logs import LogError, RunLogs, Transfer
 from readout import ReadoutCheck
 from spy import SKIP_RESET, Arming, Session, SpyCheck, SpyTracker, played_words
@@ -644,6 +645,136 @@ def test_lane():
                       STATUS_MARKER, STATUS_GOOD])
     expect("frame of a CRC error delivered as received", delivered[4], tuple(frames[4]))
     expect("frame of a marker error delivered as received", delivered[5], tuple(frames[5]))
+
+
+# ----------------------------------------------------------------------------
+# Reads just after a lock
+# ----------------------------------------------------------------------------
+# Crossing n has phase 0 at 1000 + 9n, and a lane at skew 0 presents its words
+# from there. The read of crossing n sees the words up to 1000 + 9n +
+# ALIGN_LATENCY - 4, so the two reads before the first delivered one come after
+# the lock and find no slot: they read as unlocked, and none counts towards
+# BCN_ERR_LIMIT 1.
+def lock_statuses(lock_good, align_latency, first_word=0, lost=(), crossings=range(8)):
+    words = []
+    cycles = []
+    for n in range(-1, 16):
+        if n in lost:
+            continue
+        frame = make_link_frame([(n & 0xF, 1)] * 27, n & 0xFF)
+        for word in range(9):
+            cycle = 1000 + 9 * n + word
+            if cycle >= 1000 + first_word:
+                cycles.append(cycle)
+                words.append(frame[word])
+    reads = [(1000 + 9 * n + align_latency, n & 0xFF, True, 1) for n in crossings]
+    results = run_lane((cycles, words), reads, [(0, (lock_good, 3))], 0, 10 ** 6)
+    return [status for status, _, _ in results]
+
+
+def test_prelock():
+    u, g, b = STATUS_UNLOCKED, STATUS_GOOD, STATUS_BCN
+
+    # LOCK_GOOD 3: frames 0 and 1 verify, frame 2 locks at cycle 1026. At ALIGN_LATENCY
+    # 30 the reads of crossings 0 and 1 (up to cycles 1026 and 1035) find the lane
+    # locked, at 34 those up to 1030 and 1039.
+    for align in (30, 34):
+        expect(f"LOCK_GOOD 3, ALIGN_LATENCY {align}, limit 1: two unlocked reads, then good",
+               lock_statuses(3, align), [u, u, g, g, g, g, g, g])
+
+    # LOCK_GOOD 1: the lane starts at word 5 of frame 0, and frame 1 locks at cycle 1017,
+    # which the reads of crossings -1 and 0 already see
+    for align in (30, 34):
+        expect(f"LOCK_GOOD 1, ALIGN_LATENCY {align}, limit 1: two unlocked reads, then good",
+               lock_statuses(1, align, first_word=5, crossings=range(-1, 7)),
+               [u, u, g, g, g, g, g, g])
+
+    # After a delivered slot a missing frame is a crossing-number error, and at limit 1
+    # the lane drops. Frame 8 is the next candidate, frame 10 locks at cycle 1098, and
+    # the count restarts: reads 8 and 9 are unlocked.
+    expect("lost frame after the lock: one crossing-number error, relock without another",
+           lock_statuses(3, 30, lost=(5,), crossings=range(12)),
+           [u, u, g, g, g, b, u, u, u, u, g, g])
+
+
+# ----------------------------------------------------------------------------
+# STOP at an orbit boundary
+# ----------------------------------------------------------------------------
+# ORBIT_LENGTH 16, boundaries at crossings 2, 18, 34 and 50 (phase 0 at 100 + 9n).
+# START in crossing 4, copy at 18, RUNNING from 34. Accepts in crossings 48, 49
+# and 50, the last at the boundary of cycle 550. The STOP is set up in cycle 544
+# and ends in 558, as a write that reaches the core in the boundary cycle.
+STOP_BOUNDARY = 550
+STOP_NEXT     = 100 + 9 * 66
+
+
+def stop_logs(state_after, event_count, events):
+    def access(line, setup, cycle, addr, data, write=False):
+        return Transfer(cycle=cycle, write=write, addr=addr, data=data,
+                        strb=0xF if write else 0, err="0", setup=setup, line=line,
+                        rdata=0 if write else None, setup_logged=True)
+
+    strobes = [100 + 9 * i for i in range(80)]
+    transfers = [access(1, 40, 50, 0x0000C, 16, write=True),
+                 access(2, 130, 140, 0x00004, 1, write=True),
+                 access(3, 544, 558, 0x00004, 2, write=True),
+                 access(4, 570, 575, 0x00008, 0xC | state_after),
+                 access(5, 580, 585, 0x0001C, event_count),
+                 access(6, 720, 725, 0x00008, 0xC)]
+    logs = timing_logs(strobes, transfers, 900)
+    for index in (48, 49, 50):
+        logs.timing[100 + 9 * index] = (1, 0, 1, 0)
+
+    # One-crossing events, each accept 100 crossings after a row before the reset
+    words = []
+    for number, index in enumerate(events):
+        body = [number, ((index - 100) % 512) << 32] + [0] * 28
+        start = 600 + 30 * number
+        words += [(start + k, word, int(k == 29)) for k, word in enumerate(body)]
+    logs.ro_words = words
+    return logs
+
+
+def stop_model(arrival):
+    """Taken accepts, the state after the write and after the next boundary."""
+    candidates = [c for c in (STOP_BOUNDARY,) if c >= arrival]
+    first = candidates[0] if candidates and arrival <= 558 else None
+    timeline = Timeline(small_build(), stop_logs(0, 0, []), stop_choices={3: first})
+    timeline.run()
+    crossings = timeline.epochs[0].crossings
+    return ([c.index for c in crossings if c.accept and c.index >= 40],
+            timeline.state_at(STOP_BOUNDARY + 10), timeline.state_at(STOP_NEXT))
+
+
+def test_stop_boundary():
+    from check import Checker
+
+    # One cycle before the boundary and in it, the STOP acts before it
+    for name, arrival in (("one cycle before", STOP_BOUNDARY - 1), ("in", STOP_BOUNDARY)):
+        expect(f"STOP {name} the boundary cycle: IDLE at once, boundary accept not taken",
+               stop_model(arrival), ([48, 49], RUN_IDLE, RUN_IDLE))
+    expect("STOP one cycle after the boundary cycle: accept taken, STOPPING one more orbit",
+           stop_model(STOP_BOUNDARY + 1), ([48, 49, 50], 3, RUN_IDLE))
+
+    # The checker picks the outcome from the logs, and fails the one that fits neither
+    def resolve(state_after, event_count, events):
+        checker = Checker.__new__(Checker)
+        checker.build = small_build()
+        checker.logs = stop_logs(state_after, event_count, events)
+        nominal = Timeline(checker.build, checker.logs)
+        nominal.run()
+        timeline = checker.resolve_stops(nominal)
+        first = timeline.stop_choices.get(3, "unresolved")
+        return first, checker.stop_score(timeline)
+
+    expect("logs of a STOP before the boundary: resolved to it, no mismatch",
+           resolve(RUN_IDLE, 2, [48, 49]), (STOP_BOUNDARY, 0))
+    expect("logs of a STOP after the boundary: resolved to none in the transfer, no mismatch",
+           resolve(3, 3, [48, 49, 50]), (None, 0))
+    first, score = resolve(3, 2, [48, 49])
+    expect("STOPPING with the boundary accept not counted fails either way", score > 0, True)
+    first, score = resolve(RUN_IDLE, 3, [48, 49, 50])
+    expect("IDLE with the boundary accept taken fails either way", score > 0, True)
 
 
 # ----------------------------------------------------------------------------
@@ -1363,6 +1494,8 @@ def main():
     test_ex_ey_clamp()
     test_layout()
     test_lane()
+    test_prelock()
+    test_stop_boundary()
     test_cases()
     test_independent()
     test_counters()

@@ -99,6 +99,17 @@ class LengthWrite:
 
 
 @dataclass
+class StopWrite:
+    """A STOP taken in RUNNING and the phase-0 cycles of the crossings inside its transfer."""
+    line: int
+    epoch: int
+    low: int
+    high: int
+    candidates: list
+    boundaries: list
+
+
+@dataclass
 class Epoch:
     number: int
     release: int
@@ -114,11 +125,13 @@ class Epoch:
 
 class Timeline:
 
-    def __init__(self, build, logs, length_choices=None):
+    def __init__(self, build, logs, length_choices=None, stop_choices=None):
         self.build = build
         self.logs = logs
         self.length_choices = dict(length_choices or {})
         self.length_writes = []
+        self.stop_choices = dict(stop_choices or {})
+        self.stop_writes = []
         self.failures = []
         self.apb_mismatches = []
         self.apb_checked = 0
@@ -268,7 +281,8 @@ class Timeline:
         while cycle < epoch.stop:
             # Register accesses that completed before this crossing
             self.next_crossing = cycle
-            while position < len(transfers) and transfers[position].cycle < cycle:
+            while position < len(transfers) and (transfers[position].cycle < cycle
+                                                 or self.stop_due(transfers[position], cycle)):
                 self.transfer(transfers[position])
                 position += 1
 
@@ -551,12 +565,33 @@ class Timeline:
                             "START write met an orbit boundary")
                     self.uncertain_accepts.append(span)
                     self.uncertain_states.append((met[-1], met[-1] + 2 * orbit_cycles))
-            if bits & 2:
+            if bits & 2 and transfer.line in self.stop_choices:
+                # The crossing chosen as the first to see the STOP, or none
+                first = self.stop_choices[transfer.line]
+                self.set_state(high if first is None else first, RUN_STOPPING)
+                self.uncertain_states.append((low, high))
+            elif bits & 2:
+                self.record_stop(transfer)
                 self.set_state(high, RUN_STOPPING)
                 self.uncertain_accepts.append((low, high, "accept inside the STOP write"))
                 self.uncertain_states.append((low, high))
                 if met:
                     self.uncertain_states.append((met[-1], met[-1] + orbit_cycles))
+
+    def stop_due(self, transfer, cycle):
+        """A STOP whose chosen first crossing is this one acts before it."""
+        first = self.stop_choices.get(transfer.line)
+        return first is not None and first <= cycle and transfer.write
+
+    def record_stop(self, transfer):
+        """A STOP that meets crossings is resolved by the checker, one choice per crossing."""
+        low, high = transfer.setup, transfer.cycle
+        crossings = [c for c in self.epoch.crossings if low <= c.cycle <= high]
+        if not crossings:
+            return
+        self.stop_writes.append(StopWrite(transfer.line, self.epoch.number, low, high,
+                                          [c.cycle for c in crossings],
+                                          [c.cycle for c in crossings if c.boundary]))
 
     def abandoned_values(self, addr, apply):
         """Read-back values that an abandoned write can leave, without it and with it."""
