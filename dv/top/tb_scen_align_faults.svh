@@ -80,8 +80,6 @@ endtask
 // Two CRC errors and four lost frames fall on crossings in flight at each copy,
 // at offsets that move by one crossing from copy to copy. The loss lane drops
 // lock after BCN_ERR_LIMIT crossing-number errors and relocks once frames return.
-// A crossing whose verify frame was not kept, but which is read after the lock,
-// adds a crossing-number error, so the loss lane is bounded from below only.
 task automatic test_align_faults();
   int crc_lane;
   int loss_lane;

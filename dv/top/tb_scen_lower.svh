@@ -95,7 +95,7 @@ function automatic int lower_status(int index, longint lock, longint crossing);
     LANE_LOCKED: begin
       if (horizon < lower_end(index, lock))
         return (crossing >= lower_fault(index)) ? STATUS_CRC : STATUS_GOOD;
-      return (crossing >= lock) ? STATUS_GOOD : STATUS_BCN;
+      return (crossing >= lock) ? STATUS_GOOD : STATUS_UNLOCKED;
     end
     default: return STATUS_UNLOCKED;
   endcase

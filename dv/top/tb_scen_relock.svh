@@ -29,6 +29,10 @@ localparam int STATUS_ALIGN    = 3;
 localparam int STATUS_BCN      = 4;
 localparam int STATUS_CRC      = 6;
 localparam int STATUS_GOOD     = 7;
+
+// Reads after a lock that find no slot, before the first delivered one, that
+// read as unlocked
+localparam int PRELOCK_READS = 2;
 // verilog_format: on
 
 typedef struct {
@@ -90,6 +94,7 @@ function automatic void relock_predict(int lock_bad, int bcn_limit);
   int     good;
   int     bad_run;
   int     bcn_run;
+  int     prelock;
   longint kept      [$];
   longint hunt_from;
   longint drop_at;
@@ -110,6 +115,7 @@ function automatic void relock_predict(int lock_bad, int bcn_limit);
   good                 = 0;
   bad_run              = 0;
   bcn_run              = 0;
+  prelock              = 0;
   hunt_from            = -1;
   drop_at              = -1;
   from                 = relock_cycle(relock_first - RELOCK_BEFORE);
@@ -130,7 +136,8 @@ function automatic void relock_predict(int lock_bad, int bcn_limit);
           if (relock_bad.exists(n)) continue;
           good = 1;
           if (RELOCK_LOCK_GOOD <= 1) begin
-            state = LANE_LOCKED;
+            state   = LANE_LOCKED;
+            prelock = PRELOCK_READS;
             kept.push_back(n);
           end else begin
             state = LANE_VERIFY;
@@ -148,6 +155,7 @@ function automatic void relock_predict(int lock_bad, int bcn_limit);
               state   = LANE_LOCKED;
               bad_run = 0;
               bcn_run = 0;
+              prelock = PRELOCK_READS;
               kept.push_back(n);
             end
           end
@@ -183,6 +191,11 @@ function automatic void relock_predict(int lock_bad, int bcn_limit);
         kept.delete(index);
         status  = relock_bad.exists(n) ? STATUS_CRC : STATUS_GOOD;
         bcn_run = 0;
+        prelock = 0;
+      end else if (prelock > 0) begin
+        status  = STATUS_UNLOCKED;
+        bcn_run = 0;
+        prelock--;
       end else begin
         frame_end = relock_cycle(n) + relock_skew + WORDS_PER_FRAME - 1;
         status = (!relock_lost.exists(n) && frame_end > at && frame_end - 4 <= at) ? STATUS_ALIGN :
