@@ -202,6 +202,8 @@ module tb_top;
     `include "tb_scen_relock.svh"
     `include "tb_scen_lower.svh"
     `include "tb_scen_tau.svh"
+    `include "tb_scen_lock.svh"
+    `include "tb_scen_stop.svh"
   endclass
   /* verilator lint_on DECLFILENAME */
 
@@ -336,6 +338,8 @@ module tb_top;
         if (!test_known) test_known = scenario.spec_test_cycles(test_name, max_cycles);
         if (!test_known) test_known = scenario.reset_test_cycles(test_name, max_cycles);
         if (!test_known) test_known = scenario.tau_test_cycles(test_name, max_cycles);
+        if (!test_known) test_known = scenario.lock_test_cycles(test_name, max_cycles);
+        if (!test_known) test_known = scenario.stop_test_cycles(test_name, max_cycles);
         if (!test_known) begin
           fail($sformatf("unknown test %s", test_name));
           max_cycles = 0;
@@ -373,6 +377,8 @@ module tb_top;
         if (!handled) scenario.run_spec_test(test_name, handled);
         if (!handled) scenario.run_reset_test(test_name, handled);
         if (!handled) scenario.run_tau_test(test_name, handled);
+        if (!handled) scenario.run_lock_test(test_name, handled);
+        if (!handled) scenario.run_stop_test(test_name, handled);
         if (!handled) scenario.run_ctrl_test(test_name);
       end
     endcase
