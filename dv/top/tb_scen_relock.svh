@@ -731,11 +731,20 @@ endtask
 // 12 when LOCK_GOOD 15 is copied. The twelfth good frame of one lane ends after
 // the frames of the crossings in flight at the copy, of one among them and of one
 // before them, so the first must lock on its 15th frame, the second on either and
-// the third on its 12th. Each drop reads unlocked from its third bad frame on.
+// the third on its 12th. Each drop reads unlocked from its third bad frame on,
+// and so do the crossings received before the lock and read after it.
 task automatic relock_fault(int lane, longint crossing);
   relock_wait_start(crossing);
   phy.crc_faults[lane] = LOCK_BAD_RESET;
 endtask
+
+// Crossings whose frames complete before a lock and whose reads come after it
+function automatic int relock_prelock(int lane);
+  int reads;
+  reads = (int'(timing.active.align_latency) - 12 - phy.skew[lane]) / CROSSING_CYCLES;
+  if (reads < 0) return 0;
+  return (reads > PRELOCK_READS) ? PRELOCK_READS : reads;
+endfunction
 
 task automatic relock_copy();
   longint first;
@@ -772,10 +781,12 @@ task automatic relock_copy();
 
   relock_wait_start(first + COPY_FAULT_NEW + COPY_LOCK_GOOD + RELOCK_AFTER);
   check_lanes_locked();
-  unlocked_old = RELOCK_LOCK_GOOD;
-  unlocked_new = COPY_LOCK_GOOD;
-  reg_expect(lane_reg(COPY_LANE_OLD, LANE_UNLOCKED_OFS), 32'(unlocked_old));
-  reg_expect(lane_reg(COPY_LANE_NEW, LANE_UNLOCKED_OFS), 32'(unlocked_new));
+  reg_expect(lane_reg(COPY_LANE_OLD, LANE_UNLOCKED_OFS),
+             32'(RELOCK_LOCK_GOOD + relock_prelock(COPY_LANE_OLD)));
+  reg_expect(lane_reg(COPY_LANE_NEW, LANE_UNLOCKED_OFS),
+             32'(COPY_LOCK_GOOD + relock_prelock(COPY_LANE_NEW)));
+  unlocked_old = RELOCK_LOCK_GOOD + relock_prelock(COPY_LANE_EITHER);
+  unlocked_new = COPY_LOCK_GOOD + relock_prelock(COPY_LANE_EITHER);
   reg_read(lane_reg(COPY_LANE_EITHER, LANE_UNLOCKED_OFS), value);
   note($sformatf("lane %0d counted %0d unlocked crossings", COPY_LANE_EITHER, value));
   if (!(int'(value) inside {unlocked_old, unlocked_new}))
