@@ -493,6 +493,35 @@ of its window, a lane that took the new value early but locked only on a later
 frame inside the window cannot be told from one that switched on that later
 frame.
 
+The scenario ``lock_limit`` (make target ``top-lock_limit``, small build) locks
+clean lanes at the smallest crossing-number limits. Up to two crossings whose
+frames completed before a lock are read after it, and the Interface, section
+5.3, gives them the unlocked status, so they neither count as crossing-number
+errors nor drop the lane at BCN_ERR_LIMIT 1 or 2. The settings are listed
+below, each run in its own run with accepts at one in four.
+
+.. table:: Settings of top-lock_limit
+
+   =============  ================  =========  ==============================================
+   BCN_ERR_LIMIT  ALIGN_LATENCY     LOCK_GOOD  Faults in each setting
+   =============  ================  =========  ==============================================
+   1, 2           29, 30, 34        1, 3       All lanes lose three frames and take new skews
+                                               from 0, 1, 3, 4, 7, 10, 13 and 16, then half of
+                                               them lose two frames and the others take
+                                               LOCK_BAD frames with a CRC error
+   =============  ================  =========  ==============================================
+
+The skews of 0 to 4 at ALIGN_LATENCY 34 and of 0 at 30 give two such reads, the
+others one or none. From the first good crossing of a lane after each fault,
+every crossing of that lane must be good, and the first one must come no later
+than the fault, LOCK_GOOD and four more crossings. LANE_BCN must count exactly
+the crossing-number errors of the lost frames (BCN_ERR_LIMIT or the loss
+length, whichever is smaller), and the reference model checks every frame,
+record, LANE_UNLOCKED, LANE_CRC and LANE_BCN read. On the design before this
+rule, lanes at skews up to ALIGN_LATENCY - 21 dropped at every lock with
+BCN_ERR_LIMIT 1, and the test failed on the relock checks of the first setting
+and on LANE_BCN.
+
 The clamp of Ex and Ey to the 16-bit signed range has directed tests of its
 own, listed below. Their tower arrays hold no saturated tower, so every Ex and
 Ey flag they expect comes from the clamp alone, and the testbench counts the
@@ -656,6 +685,14 @@ run-state model of its own testbench.
                                    the crossing that enters RUNNING and the next one, then in the
                                    last crossing of STOPPING, the crossing that leaves it and the
                                    next one. Exactly the two accepts in RUNNING give events.
+   ``top-stop_boundary``           With ORBIT_LENGTH 16, L1_LATENCY 16 and an accept in every
+                                   crossing around a boundary, one STOP per run, set up at each
+                                   cycle from 16 before to 2 after the phase-0 cycle of the
+                                   boundary crossing, with the readout sink stalled and then
+                                   ready. The run state read after the boundary must be IDLE if
+                                   the boundary accept is not counted in EVENT_COUNT and STOPPING
+                                   if it is, and RO_LOST and RO_EVENTS must account for every
+                                   numbered accept.
    ``unit-ctrl`` (boundary sweep)  With ORBIT_LENGTH 16 and an accept in every crossing, START
                                    from IDLE and then STOP from RUNNING reach the run control at
                                    each offset from 12 cycles before to 12 cycles after the
@@ -731,7 +768,8 @@ those listed in the last column.
                                           ``top-playback_default``,            clear
                                           ``top-playback_reset``
    Loss of lock and relock   Any          ``top-lanes``, ``top-corners``,      None, the towers of a failed
-                                          ``top-relock_verify``,               lane read as zero
+                                          ``top-lock_limit``,                  lane read as zero
+                                          ``top-relock_verify``,
                                           ``top-relock_lower``,
                                           ``top-relock_lower_counts``
    Orbit-marker move         Any          ``top-ctrl_flywheel``                None
@@ -802,6 +840,13 @@ below.
                                            span.
    ``top-run_edge_accept``         pass    The accept of the crossing that enters RUNNING is taken
                                            and that of the crossing that leaves STOPPING is not.
+   ``top-stop_boundary``           pass    Every STOP spans 15 cycles from the setup phase to
+                                           PREADY. STOPs set up 7 or more cycles before the phase-0
+                                           cycle of the boundary crossing end the run at that
+                                           boundary, the others one orbit later. Before the run
+                                           control gave a STOP in the boundary cycle precedence,
+                                           the STOP set up 7 cycles before read STOPPING with the
+                                           boundary accept not counted, in both sink modes.
    ``top-orbit_length_phase``      pass    790 frames compared. Every ORBIT_LENGTH write spans 15
                                            cycles from the setup phase to PREADY, so two or three
                                            crossing starts lie inside it.
