@@ -498,7 +498,7 @@ clean lanes at the smallest crossing-number limits. Up to two crossings whose
 frames completed before a lock are read after it, and the Interface, section
 5.3, gives them the unlocked status, so they neither count as crossing-number
 errors nor drop the lane at BCN_ERR_LIMIT 1 or 2. The settings are listed
-below, each run in its own run with accepts at one in four.
+below, each in a run of its own with accepts at one in four.
 
 .. table:: Settings of top-lock_limit
 
