@@ -822,7 +822,8 @@ testbench cannot know the crossing from which its own BCN should follow the
 new length.
 
 ``top-run_edge_accept`` and ``top-orbit_length_phase`` were run with
-``SEED=1`` and ``SEED=2``, ``top-phase_move_run`` with ``SEED=1`` to ``SEED=3``
+``SEED=1`` and ``SEED=2``, ``top-phase_move_run`` and ``top-stop_boundary``
+with ``SEED=1`` to ``SEED=3``
 and the two ALIGN_LATENCY tests with ``SEED=1`` to ``SEED=5``, with the results
 below.
 
