@@ -24,6 +24,10 @@ package tb_pkg;
   localparam int STALL_CYCLES = 200;
   localparam int SAFE_WORD = 1;
 
+  // Reads after a lock that find no slot, up to the first delivery, that are
+  // unlocked crossings
+  localparam int PRELOCK_READS = 2;
+
   typedef logic [WORDS_PER_FRAME-1:0][WORD_W-1:0] frame_t;
   typedef logic [NUM_OUT_LANES-1:0][WORD_W-1:0] out_word_t;
 

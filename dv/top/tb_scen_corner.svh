@@ -347,6 +347,7 @@ task automatic test_corners();
   int     late_bcn;
   int     late_align;
   int     late_unlocked;
+  int     prelock;
   longint late_base;
   longint late_drop;
   longint late_word2;
@@ -516,6 +517,11 @@ task automatic test_corners();
   if (corner_reads_mid_frame(late_skew, align_latency)) begin
     late_align = corner_reads_between(late_base, late_lock, loss_read, align_latency);
   end
+
+  // The first reads after the relock find no slot, so they are unlocked crossings
+  prelock = (late_align < PRELOCK_READS) ? late_align : PRELOCK_READS;
+  late_align -= prelock;
+  late_unlocked += prelock;
   note($sformatf(
        "late lane: frames lost from crossing cycle %0d, relocked in cycle %0d", loss_base, loss_lock
        ));

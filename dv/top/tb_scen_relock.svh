@@ -29,10 +29,6 @@ localparam int STATUS_ALIGN    = 3;
 localparam int STATUS_BCN      = 4;
 localparam int STATUS_CRC      = 6;
 localparam int STATUS_GOOD     = 7;
-
-// Reads after a lock that find no slot, before the first delivered one, that
-// read as unlocked
-localparam int PRELOCK_READS = 2;
 // verilog_format: on
 
 typedef struct {
