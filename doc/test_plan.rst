@@ -356,7 +356,9 @@ error in every misframed frame, the first marker window after each drop in
 word 2 of the first frame that starts after the drop, LOCK_GOOD good frames
 from there, and no word in the gap. The expected counters follow from the
 read timing of section 5.3 of the specification, applied to the drop and lock
-cycles seen at the pins.
+cycles seen at the pins. The late lane finds its frame in progress at every
+read after its relock, so the first two of those reads are unlocked crossings
+and the rest alignment errors.
 
 The halo cover points of ``dbk_cov_halo`` rebuild the calibrated tower array
 of each crossing from the row-group stream into the finders, taking row k of
