@@ -31,8 +31,9 @@ MARKER_NIBBLES = (LINK_MARKER >> 8 & 0xF, LINK_MARKER >> 4 & 0xF, LINK_MARKER & 
 READ_MARGIN = 4
 DROP_DELAY  = 1
 
-# Reset synchronizer delay is not specified. Words in this many cycles after a
-# core reset release may or may not reach the receivers.
+# The core leaves reset two to three cycles after a release, which the model
+# does not place, so words in this many cycles after a core reset release may
+# or may not reach the receivers.
 RESET_SETTLE = 16
 
 # A copied LOCK_GOOD or LOCK_BAD may judge any frame of the crossings in flight at

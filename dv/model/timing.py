@@ -311,11 +311,11 @@ class Timeline:
                     boundary = True
                 elif bcn != 0:
                     self.orbit_errors += 1
-                    if marker_candidate is not None and index - marker_candidate == regs.orbit_length:
+                    if marker_candidate is not None and bcn == marker_candidate:
                         marker_count += 1
                     else:
                         marker_count = 1
-                    marker_candidate = index
+                    marker_candidate = bcn
                     confirmed = marker_count >= regs.strobe_confirm
                     self.error_events.append((epoch.number, "orbit", cycle, True))
                     if confirmed:
@@ -323,6 +323,10 @@ class Timeline:
                         boundary = True
                         marker_count = 0
                         marker_candidate = None
+            elif marker_candidate is not None and bcn == marker_candidate:
+                # The candidate's BCN passed without a marker
+                marker_candidate = None
+                marker_count = 0
             if boundary:
                 orbit = (orbit + 1) % ORBIT_MOD
                 self.boundary(cycle)
