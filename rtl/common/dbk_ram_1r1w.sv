@@ -77,7 +77,7 @@ module dbk_ram_1r1w #(
 `else
   // An explicit X gets one value at start-up in Verilator, which a held word
   // can match. Read data that is not valid is therefore replaced by a
-  // free-running pseudo-random word, which a reader of held data cannot miss.
+  // free-running pseudo-random word, so a reader of held data sees it change.
   localparam int NOISE_COPIES = (WIDTH + 63) / 64;
 
   logic        read_q;

@@ -35,7 +35,7 @@ module dbk_lane_rx
   localparam int HISTORY_W    = 2;
   localparam int HISTORY_FULL = MARKER_WORDS - 1;
   localparam int CRC_RX_W     = CRC_W - NIBBLE_W;
-  localparam int PRELOCK_W    = 2;
+  localparam int PRELOCK_W    = $clog2(PRELOCK_READS + 1);
   // verilog_format: on
 
   logic                            in_valid_q;

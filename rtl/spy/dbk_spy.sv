@@ -417,9 +417,7 @@ module dbk_spy
   logic     [             OUT_WIDTH-1:0] out_rdata;
 
   // The row is read again in every cycle up to the write, because RAM read
-  // data is valid only in the cycle after a read. This adds no flops, where a
-  // register of the whole row would add one per bit, and leaves the merge path
-  // from the RAM output to its write data as it was.
+  // data is valid only in the cycle after a read.
   assign bus_ram_read = (bus_state_q == BUS_READ) || (bus_state_q == BUS_GROUP)
       || (bus_state_q == BUS_WORD);
   assign bus_ram_write = (bus_state_q == BUS_WRITE);
