@@ -19,3 +19,6 @@ lint_off -rule PROCASSINIT -file "*dv/top/*"
 
 // The design files carry no timescale, the testbench sets 1 ps on the command line
 lint_off -rule TIMESCALEMOD
+
+// The testbench counts reset cycles on the chip reset that the core reset synchronizer takes asynchronously
+lint_off -rule SYNCASYNCNET -file "*dv/top/tb_top.sv" -match "*tb_top.rst_ni*"

@@ -8,8 +8,10 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/common/dbk_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/dbk_reg_pkg.sv"
 
-// The disable iff of the assertion macros samples the asynchronous reset
-lint_off -rule SYNCASYNCNET
+// The last stage of the core and APB reset synchronizers is the asynchronous
+// reset of its domain, while the chain itself shifts synchronously
+lint_off -rule SYNCASYNCNET -file "*rtl/common/dbk_reset_sync.sv" -match "*u_core_reset.chain_q*"
+lint_off -rule SYNCASYNCNET -file "*rtl/common/dbk_reset_sync.sv" -match "*u_apb_reset_sync.chain_q*"
 
 // The RAM wrappers' simulation-only check enable starts at 0 because the RAM has no reset
 lint_off -rule PROCASSINIT -file "*rtl/common/dbk_ram_*.sv"
