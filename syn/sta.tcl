@@ -62,13 +62,13 @@ foreach netlist $netlists {
 link_design $top
 read_sdc syn/constraints.sdc
 
-# Asynchronous reset pins are left untimed until the reset trees are
-# buffered in layout, so only data pins are checked here.
+# The core reset reaches about 128,000 reset pins and the test enables (SE)
+# of the clock gates through one net that only layout buffers, so its delay
+# here means nothing. Recovery, removal and the test enables are therefore
+# left to the layout of each block, which times them from its rst_ni port
+# and its own reset synchronizers.
 set sta_recovery_removal_checks_enabled 0
 
-# The test enable (SE) of the clock gates follows the core reset, which reaches
-# about 128,000 loads through one net that is buffered only in layout. Like the
-# reset pins above, that path is timed in layout only.
 set gate_test_enables [get_pins -quiet -hierarchical */SE]
 if {[llength $gate_test_enables] > 0} {
   set_false_path -to $gate_test_enables
