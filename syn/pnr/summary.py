@@ -152,8 +152,9 @@ def misses(row):
     if NOT_RECORDED in (row["reset_pins"], row["reset_checked"]):
         found.append("reset checks not recorded")
         return found
-    if int(row["reset_pins"]) > 0 and int(row["reset_checked"]) == 0:
-        found.append("reset pins unchecked")
+    unchecked = int(row["reset_pins"]) - int(row["reset_checked"])
+    if unchecked > 0:
+        found.append(f"{unchecked} reset pins unchecked")
     for corner in ("wc", "bc"):
         for check in ("recovery", "removal"):
             value = row[f"{check}_{corner}"]
