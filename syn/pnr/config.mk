@@ -158,6 +158,11 @@ DBK_MARGIN_dbk_top_glue       = 4
 # estimated parasitics and the routed path came out 0.2 ps short without one.
 DBK_HOLD_MARGIN_dbk_lane_rx = 20
 
+# The calibration bank drives its active-set outputs straight from registers.
+# Held to the output minimum delay of the constraint file, one of them came out
+# 2.0 ps short of hold at BC after routing, where repair had left it at zero.
+DBK_HOLD_MARGIN_dbk_tower_cal_bank = 10
+
 # The latency buffer and derandomizer macros take their write data from the
 # record ports through hold buffers alone. After routing, the longer clock wires
 # to the macros took 18.5 ps from the hold slack that repair had left at zero.

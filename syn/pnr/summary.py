@@ -138,6 +138,13 @@ def write_rows(path, rows):
             writer.writerow(row)
 
 
+# The reset synchronizers of dbk_ctrl take presetn_i and core_rst_async_ni,
+# which are asynchronous ports and false paths, straight into their stage
+# flops (two stages each of u_apb_reset_sync, u_apb_reset_to_core and
+# u_core_reset_to_apb), so those six reset pins have no timed path.
+ASYNC_SYNCHRONIZER_PINS = {"dbk_ctrl": 6}
+
+
 def misses(row):
     found = []
     if int(row["routed_nets"]) != int(row["nets"]):
@@ -153,6 +160,7 @@ def misses(row):
         found.append("reset checks not recorded")
         return found
     unchecked = int(row["reset_pins"]) - int(row["reset_checked"])
+    unchecked -= ASYNC_SYNCHRONIZER_PINS.get(row["block"], 0)
     if unchecked > 0:
         found.append(f"{unchecked} reset pins unchecked")
     for corner in ("wc", "bc"):
