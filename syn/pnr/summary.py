@@ -145,6 +145,11 @@ def write_rows(path, rows):
 ASYNC_SYNCHRONIZER_PINS = {"dbk_ctrl": 6}
 
 
+# Slacks are written to 0.1 ps, so a slack just below zero reads -0.0
+def negative(text):
+    return text.strip().startswith("-") or float(text) < 0
+
+
 def misses(row):
     found = []
     if int(row["routed_nets"]) != int(row["nets"]):
@@ -152,9 +157,9 @@ def misses(row):
     if int(row["drc"]) != 0:
         found.append("DRC")
     for corner in ("wc", "bc"):
-        if float(row[f"setup_{corner}"]) < 0:
+        if negative(row[f"setup_{corner}"]):
             found.append(f"setup {corner.upper()}")
-        if float(row[f"hold_{corner}"]) < 0:
+        if negative(row[f"hold_{corner}"]):
             found.append(f"hold {corner.upper()}")
     if NOT_RECORDED in (row["reset_pins"], row["reset_checked"]):
         found.append("reset checks not recorded")
@@ -168,7 +173,7 @@ def misses(row):
             value = row[f"{check}_{corner}"]
             if value == "none" and int(row["reset_pins"]) == 0:
                 continue
-            if value in ("none", NOT_RECORDED) or float(value) < 0:
+            if value in ("none", NOT_RECORDED) or negative(value):
                 found.append(f"{check} {corner.upper()}")
     return found
 
