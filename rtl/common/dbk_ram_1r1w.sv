@@ -76,24 +76,22 @@ module dbk_ram_1r1w #(
   assign rdata_o = rdata_q;
 `else
   // An explicit X gets one value at start-up in Verilator, which a held word
-  // can match. Read data that is not valid is therefore replaced by a
-  // free-running pseudo-random word, so a reader of held data sees it change.
-  localparam int NOISE_COPIES = (WIDTH + 63) / 64;
+  // can match, so read data that is not valid is a changing word instead.
+  logic             read_q;
+  logic [WIDTH-1:0] noise;
 
-  logic        read_q;
-  logic [63:0] noise_q = 64'h9e37_79b9_7f4a_7c15;
-  logic [63:0] noise_a;
-  logic [63:0] noise_b;
-
-  assign noise_a = noise_q ^ (noise_q << 13);
-  assign noise_b = noise_a ^ (noise_a >> 7);
+  dbk_ram_noise #(
+      .WIDTH(WIDTH)
+  ) u_noise (
+      .clk_i  (clk_i),
+      .noise_o(noise)
+  );
 
   always_ff @(posedge clk_i) begin
-    read_q  <= re_i;
-    noise_q <= noise_b ^ (noise_b << 17);
+    read_q <= re_i;
   end
 
-  assign rdata_o = read_q ? rdata_q : WIDTH'({NOISE_COPIES{noise_q}});
+  assign rdata_o = read_q ? rdata_q : noise;
 `endif
 
 `endif
