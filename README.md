@@ -108,8 +108,10 @@ Synthesis and Timing, section 4. `make synth` passes when setup slack is at
 least 556 ps at the slow corner, a fifth of the period left for wires, and
 positive at the fast corner. Hold slack is only reported there, because hold
 is closed after clock tree synthesis and signed off in `make pnr`. Both builds
-were synthesized with the tau finder at commit b7e1435. Later commits leave the
-RTL and the synthesis scripts unchanged.
+were synthesized with the tau finder at commit b7e1435. Since then the RTL has
+changed (the pre-lock count of each lane receiver, the run control's STOP at an
+orbit boundary and the spy window write) and so has the constraint file, and
+neither synthesis was run again.
 
 | Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Commit | Make target |
 |---|---|---|---|---|---|---|
@@ -123,12 +125,22 @@ instances and wiring, are laid out as their sub-blocks (Layout, section 3,
 maps every module to its block). Port delays are taken from the clock at one of
 the block's own registers, so no input fails hold after clock tree synthesis.
 The readout, whose 21 RAM macros need a die too large for one router run
-here, is laid out as its register block, serializer and two RAM blocks. Of the
-44 blocks, 43 are laid out with every net routed, no DRC violation and
-positive setup and hold slack at both corners, each by `make pnr-<block>` from
-the commit in its row of `syn/pnr/layouts.tsv`. The latency buffer
+here, is laid out as its register block, serializer and two RAM blocks.
+
+A unit's `rst_ni`, which the core reset synchronizer drives, is budgeted like
+any other input, the output minimum delay is -50 ps against an input minimum
+of 50 ps, and recovery and removal are checked from placement on (Layout,
+sections 1 and 1.1). With these constraints, 25 of the 44 blocks have been
+laid out again by `make pnr-<block>` from commit fab0860 or 8cad738, whose
+layout inputs are the same for those blocks, with every net routed, no DRC
+violation and no negative setup, hold, recovery or removal slack at either
+corner. Seventeen blocks keep rows of the earlier constraints, which carry no
+recovery or removal figures, and `make pnr-summary` fails them. The first
+layout of `dbk_tower_cal_bank` with these constraints (commit 32f74bd) missed
+hold at BC by 2.0 ps, and it has not been laid out again with the hold repair
+margin that the configuration now gives it. The latency buffer
 (`dbk_readout_buffer`) has no layout, because its hold repair leaves write-data
-paths into its macros short (Known issues). The 43 layouts take about 21
+paths into its macros short (Known issues). The layouts take up to several
 hours of this machine, so `make pnr` is not one run on one commit. It is the
 set of block layouts whose layout-input fingerprints equal those of the tree:
 each row carries the fingerprint of its commit (the block's design as the
@@ -141,52 +153,52 @@ between `pclk_i` and `clk_i` to one core period, and in the laid-out
 `dbk_ctrl` the register bridge crossings take at most 171.3 ps at WC, against
 8,334 ps that the bridge allows (Layout, section 4.4).
 
-| Block (small build) | Cells | Setup WC / BC | Hold WC / BC | Commit of the row | Make target |
-|---|---|---|---|---|---|
-| `dbk_tower_cal_layer` (one layer of one tower slot) | 670 | 1658.6 / 1962.0 ps | 38.9 / 36.8 ps | e827963 | `make pnr-dbk_tower_cal_layer` |
-| `dbk_sorter`, jet instance | 626 | 1646.9 / 1966.8 ps | 79.1 / 51.7 ps | e827963 | `make pnr-dbk_sorter_jet` |
-| `dbk_sorter`, cluster instance | 6,858 | 870.6 / 1623.8 ps | 42.3 / 31.2 ps | f23b300 | `make pnr-dbk_sorter_eg` |
-| `dbk_tower_cal_port` (request and response of the calibration table) | 1,458 | 1715.2 / 1998.7 ps | 68.4 / 35.8 ps | 8f6f071 | `make pnr-dbk_tower_cal_port` |
-| `dbk_tower_cal_ctrl` (calibration control pipeline) | 1,110 | 1925.6 / 2091.2 ps | 37.5 / 27.0 ps | 94108d0 | `make pnr-dbk_tower_cal_ctrl` |
-| `dbk_link_select` (link or playback select) | 2,612 | 1001.1 / 1384.6 ps | 135.0 / 102.4 ps | 3dbef01 | `make pnr-dbk_link_select` |
-| `dbk_link_rx_regs` (link registers) | 2,491 | 1721.7 / 1996.2 ps | 70.7 / 36.7 ps | f974ce8 | `make pnr-dbk_link_rx_regs` |
-| `dbk_jet_seed_flag` (jet seed flags) | 4,907 | 1829.8 / 2043.8 ps | 65.8 / 57.5 ps | 94108d0 | `make pnr-dbk_jet_seed_flag` |
-| `dbk_jet_tile` (jet tile select) | 1,344 | 1892.2 / 2061.3 ps | 72.5 / 60.5 ps | f974ce8 | `make pnr-dbk_jet_tile` |
-| `dbk_jet_cand` (pile-up subtraction and jet candidates) | 643 | 1585.9 / 1629.0 ps | 60.9 / 56.0 ps | 8f6f071 | `make pnr-dbk_jet_cand` |
-| `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 55.9 / 30.1 ps | 08f4c98 | `make pnr-dbk_jet_batch` |
-| `dbk_spy` (with its four RAM macros) | 9,196 | 1169.1 / 1668.3 ps | 44.6 / 8.6 ps | 9bc27d8 | `make pnr-dbk_spy` |
-| `dbk_esums` | 25,670 | 1280.1 / 1783.7 ps | 26.2 / 26.3 ps | 2d65313 | `make pnr-dbk_esums` |
-| `dbk_top_glue` (accept register and register-bus mux) | 662 | 1482.7 / 1584.4 ps | 40.9 / 44.8 ps | 28d2311 | `make pnr-dbk_top_glue` |
-| `dbk_jet_sum` (jet window sums) | 33,237 | 896.0 / 1603.6 ps | 76.3 / 52.0 ps | 2d65313 | `make pnr-dbk_jet_sum` |
-| `dbk_pileup` | 19,999 | 1301.9 / 1792.5 ps | 59.3 / 27.1 ps | 2d65313 | `make pnr-dbk_pileup` |
-| `dbk_egamma_window` (line buffer and window of the e/gamma finder) | 17,905 | 1541.4 / 1603.0 ps | 38.2 / 39.1 ps | f03b0d3 | `make pnr-dbk_egamma_window` |
-| `dbk_tower_stream` | 17,011 | 1241.6 / 1707.6 ps | 72.0 / 46.1 ps | f03b0d3 | `make pnr-dbk_tower_stream` |
-| `dbk_out_fmt` (output frame formatter) | 13,297 | 1654.6 / 1924.2 ps | 46.8 / 24.3 ps | fea8e58 | `make pnr-dbk_out_fmt` |
-| `dbk_egamma_cut` (e/gamma hadronic veto, isolation and candidates) | 10,807 | 964.6 / 1630.0 ps | 31.8 / 25.5 ps | 0b23698 | `make pnr-dbk_egamma_cut` |
-| `dbk_egamma_row` (e/gamma quantities of one array row) | 6,786 | 1097.4 / 1703.8 ps | 99.6 / 49.7 ps | 0b23698 | `make pnr-dbk_egamma_row` |
-| `dbk_ctrl` (timing, run states, APB bridge and register bus) | 4,027 | 1297.6 / 1806.2 ps | 34.7 / 27.0 ps | 28d2311 | `make pnr-dbk_ctrl` |
-| `dbk_lane_rx` (one lane receiver with its register-file macro) | 4,009 | 1477.4 / 1866.8 ps | 56.0 / 16.3 ps | c4572a8 | `make pnr-dbk_lane_rx` |
-| `dbk_tower_cal_assemble` (assembly buffer and stream register of a lane) | 3,590 | 1576.0 / 1920.6 ps | 90.7 / 43.3 ps | c4572a8 | `make pnr-dbk_tower_cal_assemble` |
-| `dbk_tower_cal_select` (capture, table select and layer slices of a lane) | 6,297 | 1487.9 / 1887.3 ps | 27.9 / 28.1 ps | c4572a8 | `make pnr-dbk_tower_cal_select` |
-| `dbk_egamma_tile` (e/gamma tile seed select and cluster energy) | 5,687 | 1070.9 / 1684.5 ps | 39.8 / 42.3 ps | c4572a8 | `make pnr-dbk_egamma_tile` |
-| `dbk_link_align` (crossing tags, read decision and aligned output) | 3,814 | 1465.5 / 1873.8 ps | 43.4 / 29.5 ps | c4572a8 | `make pnr-dbk_link_align` |
-| `dbk_jet_seed_vmax` (vertical maximum filter of the jet seed) | 15,092 | 1177.5 / 1745.5 ps | 85.3 / 38.0 ps | c4572a8 | `make pnr-dbk_jet_seed_vmax` |
-| `dbk_jet_seed_hmax` (horizontal maximum filter and seed eligibility) | 15,487 | 1003.5 / 1673.9 ps | 51.9 / 49.4 ps | c4572a8 | `make pnr-dbk_jet_seed_hmax` |
-| `dbk_jet_seed_frame` (3x3 seed sums and their row frame) | 24,231 | 1209.1 / 1745.3 ps | 54.4 / 21.0 ps | c4572a8 | `make pnr-dbk_jet_seed_frame` |
-| `dbk_egamma_maxima` (local maxima of the e/gamma finder) | 3,611 | 1627.2 / 1941.7 ps | 44.5 / 45.7 ps | c5b91a1 | `make pnr-dbk_egamma_maxima` |
-| `dbk_egamma_sums` (cluster, hadronic and ring sums of the e/gamma finder) | 18,053 | 1127.0 / 1712.5 ps | 52.5 / 46.2 ps | c5b91a1 | `make pnr-dbk_egamma_sums` |
-| `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,448 | 548.7 / 1084.9 ps | 42.3 / 18.0 ps | c5b91a1 | `make pnr-dbk_tower_cal_bank` |
-| `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | 945e236 | `make pnr-dbk_jet_feed` |
-| `dbk_tau_row` (tau quantities of one array row) | 5,725 | 1059.1 / 1686.4 ps | 98.4 / 48.8 ps | 28d2311 | `make pnr-dbk_tau_row` |
-| `dbk_tau_window` (line buffer and window of the tau finder) | 15,957 | 1531.8 / 1599.4 ps | 35.5 / 29.4 ps | 8f27a3f | `make pnr-dbk_tau_window` |
-| `dbk_tau_maxima` (local maxima of the tau finder) | 4,340 | 1632.2 / 1934.7 ps | 44.1 / 45.6 ps | ade44c2 | `make pnr-dbk_tau_maxima` |
-| `dbk_tau_sums` (cluster and ring sums of the tau finder) | 12,859 | 1178.4 / 1732.0 ps | 72.0 / 58.9 ps | 8f27a3f | `make pnr-dbk_tau_sums` |
-| `dbk_tau_tile` (tau tile seed select and cluster energy) | 5,072 | 1012.6 / 1682.2 ps | 38.7 / 43.0 ps | 28d2311 | `make pnr-dbk_tau_tile` |
-| `dbk_tau_cut` (tau isolation and candidates) | 6,433 | 1058.4 / 1681.3 ps | 30.8 / 23.6 ps | 28d2311 | `make pnr-dbk_tau_cut` |
-| `dbk_readout_regs` (readout registers) | 885 | 1727.2 / 1999.1 ps | 79.3 / 40.6 ps | fea8e58 | `make pnr-dbk_readout_regs` |
-| `dbk_readout_ser` (event serializer with its record buffer) | 24,749 | 1190.1 / 1567.7 ps | 51.8 / 37.3 ps | fea8e58 | `make pnr-dbk_readout_ser` |
-| `dbk_readout_derand` (derandomizer, with its 7 RAM macros) | 4,387 | 1626.5 / 1895.5 ps | 54.3 / 31.8 ps | fea8e58 | `make pnr-dbk_readout_derand` |
-| `dbk_readout_buffer` (latency buffer, with its 14 RAM macros) | no layout | | | | `make pnr-dbk_readout_buffer` |
+| Block (small build) | Cells | Setup WC / BC | Hold WC / BC | Recovery WC / BC | Removal WC / BC | Commit of the row | Make target |
+|---|---|---|---|---|---|---|---|
+| `dbk_tower_cal_port` (request and response of the calibration table) | 1,451 | 1712.3 / 1997.0 ps | 55.6 / 3.5 ps | 2068.7 / 2157.9 ps | 55.6 / 51.5 ps | fab0860 | `make pnr-dbk_tower_cal_port` |
+| `dbk_tower_cal_ctrl` (calibration control pipeline) | 1,110 | 1908.7 / 2074.2 ps | 40.0 / 5.4 ps | 1908.7 / 2074.2 ps | 47.7 / 55.4 ps | fab0860 | `make pnr-dbk_tower_cal_ctrl` |
+| `dbk_link_select` (link or playback select) | 2,613 | 1082.1 / 1407.0 ps | 66.4 / 32.9 ps | no reset pins | no reset pins | fab0860 | `make pnr-dbk_link_select` |
+| `dbk_link_rx_regs` (link registers) | 2,491 | 1723.8 / 1995.5 ps | 61.2 / 6.4 ps | 1986.1 / 2112.8 ps | 61.2 / 56.6 ps | fab0860 | `make pnr-dbk_link_rx_regs` |
+| `dbk_jet_seed_flag` (jet seed flags) | 4,907 | 1826.2 / 2042.2 ps | 66.4 / 9.3 ps | no reset pins | no reset pins | fab0860 | `make pnr-dbk_jet_seed_flag` |
+| `dbk_jet_batch` (jet batch control) | 142 | 2078.8 / 2159.3 ps | 41.5 / 5.0 ps | 2097.4 / 2173.4 ps | 41.5 / 46.3 ps | fab0860 | `make pnr-dbk_jet_batch` |
+| `dbk_jet_tile` (jet tile select) | 1,344 | 1892.2 / 2061.3 ps | 72.5 / 8.3 ps | no reset pins | no reset pins | fab0860 | `make pnr-dbk_jet_tile` |
+| `dbk_jet_cand` (pile-up subtraction and jet candidates) | 643 | 1585.8 / 1629.0 ps | 43.0 / 9.3 ps | no reset pins | no reset pins | fab0860 | `make pnr-dbk_jet_cand` |
+| `dbk_sorter`, jet instance | 626 | 1646.9 / 1966.8 ps | 20.9 / 8.1 ps | 2206.7 / 2214.9 ps | 20.9 / 35.7 ps | fab0860 | `make pnr-dbk_sorter_jet` |
+| `dbk_tower_cal_layer` (one layer of one tower slot) | 670 | 1652.1 / 1961.9 ps | 38.5 / 10.0 ps | no reset pins | no reset pins | fab0860 | `make pnr-dbk_tower_cal_layer` |
+| `dbk_sorter`, cluster instance | 6,858 | 870.6 / 1623.8 ps | 32.2 / 4.2 ps | 2186.4 / 2207.0 ps | 32.2 / 39.0 ps | fab0860 | `make pnr-dbk_sorter_eg` |
+| `dbk_spy` (with its four RAM macros) | 9,196 | 1169.1 / 1668.3 ps | 44.6 / 8.6 ps | not recorded | not recorded | 9bc27d8 | `make pnr-dbk_spy` |
+| `dbk_tower_stream` | 17,011 | 1297.1 / 1781.1 ps | 38.3 / 4.2 ps | 1650.6 / 1928.7 ps | 38.3 / 39.0 ps | fab0860 | `make pnr-dbk_tower_stream` |
+| `dbk_egamma_window` (line buffer and window of the e/gamma finder) | 17,905 | 1541.4 / 1603.0 ps | 29.9 / 7.0 ps | 2205.5 / 2210.0 ps | 29.9 / 35.4 ps | 8cad738 | `make pnr-dbk_egamma_window` |
+| `dbk_pileup` | 19,999 | 1301.9 / 1792.5 ps | 59.3 / 27.1 ps | not recorded | not recorded | 2d65313 | `make pnr-dbk_pileup` |
+| `dbk_jet_sum` (jet window sums) | 33,237 | 896.0 / 1603.6 ps | 76.3 / 52.0 ps | not recorded | not recorded | 2d65313 | `make pnr-dbk_jet_sum` |
+| `dbk_top_glue` (accept register and register-bus mux) | 662 | 1482.7 / 1584.4 ps | 0.0 / 0.0 ps | 2066.6 / 2157.1 ps | 47.3 / 48.5 ps | fab0860 | `make pnr-dbk_top_glue` |
+| `dbk_esums` | 25,670 | 1280.1 / 1783.7 ps | 26.2 / 26.3 ps | not recorded | not recorded | 2d65313 | `make pnr-dbk_esums` |
+| `dbk_out_fmt` (output frame formatter) | 13,297 | 1654.6 / 1924.2 ps | 46.8 / 24.3 ps | not recorded | not recorded | fea8e58 | `make pnr-dbk_out_fmt` |
+| `dbk_egamma_cut` (e/gamma hadronic veto, isolation and candidates) | 10,807 | 964.6 / 1630.0 ps | 29.7 / 6.9 ps | 2206.9 / 2212.4 ps | 29.7 / 33.9 ps | 8cad738 | `make pnr-dbk_egamma_cut` |
+| `dbk_egamma_row` (e/gamma quantities of one array row) | 6,786 | 1097.4 / 1703.8 ps | 99.6 / 49.7 ps | not recorded | not recorded | 0b23698 | `make pnr-dbk_egamma_row` |
+| `dbk_ctrl` (timing, run states, APB bridge and register bus) | 4,070 | 1353.2 / 1828.0 ps | 37.3 / 7.0 ps | 1645.1 / 1947.6 ps | 45.7 / 41.7 ps | fab0860 | `make pnr-dbk_ctrl` |
+| `dbk_lane_rx` (one lane receiver with its register-file macro) | 4,103 | 1401.5 / 1848.6 ps | 38.9 / 14.6 ps | 1890.3 / 2048.3 ps | 38.9 / 41.5 ps | fab0860 | `make pnr-dbk_lane_rx` |
+| `dbk_tower_cal_assemble` (assembly buffer and stream register of a lane) | 3,590 | 1576.0 / 1920.6 ps | 90.7 / 43.3 ps | not recorded | not recorded | c4572a8 | `make pnr-dbk_tower_cal_assemble` |
+| `dbk_tower_cal_select` (capture, table select and layer slices of a lane) | 6,297 | 1487.9 / 1887.3 ps | 27.9 / 13.8 ps | 2199.3 / 2211.0 ps | 33.9 / 36.0 ps | 8cad738 | `make pnr-dbk_tower_cal_select` |
+| `dbk_egamma_tile` (e/gamma tile seed select and cluster energy) | 5,687 | 1070.9 / 1684.5 ps | 25.2 / 5.0 ps | 2217.6 / 2216.9 ps | 25.2 / 34.4 ps | fab0860 | `make pnr-dbk_egamma_tile` |
+| `dbk_link_align` (crossing tags, read decision and aligned output) | 3,814 | 1455.3 / 1875.9 ps | 39.6 / 5.1 ps | 2018.4 / 2116.8 ps | 49.2 / 47.5 ps | fab0860 | `make pnr-dbk_link_align` |
+| `dbk_jet_seed_vmax` (vertical maximum filter of the jet seed) | 15,092 | 1177.5 / 1745.5 ps | 85.3 / 38.0 ps | not recorded | not recorded | c4572a8 | `make pnr-dbk_jet_seed_vmax` |
+| `dbk_jet_seed_hmax` (horizontal maximum filter and seed eligibility) | 15,499 | 982.7 / 1665.7 ps | 47.9 / 8.6 ps | no reset pins | no reset pins | 8cad738 | `make pnr-dbk_jet_seed_hmax` |
+| `dbk_jet_seed_frame` (3x3 seed sums and their row frame) | 24,231 | 1209.1 / 1745.3 ps | 54.4 / 21.0 ps | not recorded | not recorded | c4572a8 | `make pnr-dbk_jet_seed_frame` |
+| `dbk_egamma_sums` (cluster, hadronic and ring sums of the e/gamma finder) | 18,053 | 1127.0 / 1712.5 ps | 52.5 / 46.2 ps | not recorded | not recorded | c5b91a1 | `make pnr-dbk_egamma_sums` |
+| `dbk_egamma_maxima` (local maxima of the e/gamma finder) | 3,611 | 1627.2 / 1941.7 ps | 44.5 / 45.7 ps | not recorded | not recorded | c5b91a1 | `make pnr-dbk_egamma_maxima` |
+| `dbk_tower_cal_bank` (one bank of 32 towers of the calibration table, with its 65 clock gates) | 17,525 | 460.9 / 1011.4 ps | 43.8 / -2.0 ps | 1310.5 / 1785.5 ps | 73.2 / 55.0 ps | 32f74bd | `make pnr-dbk_tower_cal_bank` |
+| `dbk_jet_feed` (tower totals, row taps and window frame of the jet finder) | 13,153 | 1731.1 / 1979.0 ps | 52.1 / 22.9 ps | not recorded | not recorded | 945e236 | `make pnr-dbk_jet_feed` |
+| `dbk_tau_cut` (tau isolation and candidates) | 6,433 | 1058.4 / 1681.3 ps | 28.1 / 5.8 ps | 2207.1 / 2213.6 ps | 28.1 / 32.7 ps | 8cad738 | `make pnr-dbk_tau_cut` |
+| `dbk_tau_row` (tau quantities of one array row) | 5,726 | 1058.9 / 1688.8 ps | 70.9 / 7.6 ps | no reset pins | no reset pins | fab0860 | `make pnr-dbk_tau_row` |
+| `dbk_tau_tile` (tau tile seed select and cluster energy) | 5,072 | 1012.6 / 1682.2 ps | 24.1 / 4.9 ps | 2214.8 / 2216.4 ps | 24.1 / 35.1 ps | fab0860 | `make pnr-dbk_tau_tile` |
+| `dbk_tau_maxima` (local maxima of the tau finder) | 4,340 | 1632.2 / 1934.7 ps | 44.1 / 45.6 ps | not recorded | not recorded | ade44c2 | `make pnr-dbk_tau_maxima` |
+| `dbk_tau_sums` (cluster and ring sums of the tau finder) | 12,859 | 1178.4 / 1732.0 ps | 72.0 / 58.9 ps | not recorded | not recorded | 8f27a3f | `make pnr-dbk_tau_sums` |
+| `dbk_tau_window` (line buffer and window of the tau finder) | 15,957 | 1531.8 / 1599.4 ps | 35.5 / 29.4 ps | not recorded | not recorded | 8f27a3f | `make pnr-dbk_tau_window` |
+| `dbk_readout_regs` (readout registers) | 885 | 1728.3 / 1998.4 ps | 49.0 / 2.8 ps | 1983.4 / 2114.3 ps | 49.0 / 44.6 ps | fab0860 | `make pnr-dbk_readout_regs` |
+| `dbk_readout_derand` (derandomizer, with its 7 RAM macros) | 4,387 | 1626.5 / 1895.5 ps | 54.3 / 31.8 ps | not recorded | not recorded | fea8e58 | `make pnr-dbk_readout_derand` |
+| `dbk_readout_ser` (event serializer with its record buffer) | 24,749 | 1190.1 / 1567.7 ps | 51.8 / 37.3 ps | not recorded | not recorded | fea8e58 | `make pnr-dbk_readout_ser` |
+| `dbk_readout_buffer` (latency buffer, with its 14 RAM macros) | no layout | | | | | | `make pnr-dbk_readout_buffer` |
 
 The synthesized small-build netlist of commit b7e1435 (`make synth-small`,
 684,308 cells, with the tau finder), with its 390 clock gates, started from X
@@ -197,7 +209,11 @@ SEED=1`, `2` and `3`, zero delay: 528, 528 and 592 frames, 10, 17 and 12 events
 with 30, 51 and 36 records, 141 transfers each). The routed `dbk_ctrl` netlist
 of commit a0eb303 passed the control unit test (`make gate-ctrl`, 45,300
 checks). That netlist predates the tau register range in the map of
-`dbk_ctrl`, and the routed netlist of its current row was not checked.
+`dbk_ctrl`, and the routed netlist of its current row was not checked. These
+checks used macro models that held their read data. The models now give
+unknown read data without an enabled read and the old word on a write, as the
+platform's macros do, and neither check was run again with them or with the
+current RTL.
 
 ## Release
 
@@ -218,29 +234,39 @@ Release 1.0 is commit e58c62c. At that commit:
 The tau finder with isolation, the first item of the later work, came after
 release 1.0 and is not part of a release. Its RTL, reference model and tests
 are in the tree, and `make synth`, `make synth-small`, `make gate-reset`,
-`make gate-top` and `make top-soak` were run with it (figures above).
-`make pnr-summary` reports 43 passed and 1 failed: every block has a layout
-row whose fingerprint equals the tree's except the latency buffer of the
-readout (`dbk_readout_buffer`), whose hold repair did not close in two runs
-(Known issues). `.ci/run` passed on eight cores at commit 7d88207.
-`make mutants-all` ran all 96 rows of the mutant table at that commit: 82
-killed, 12 proved equivalent, rows 10 and 84 waived as equivalent, none
-surviving. The two-core `.ci/run` was not run with the tau finder.
+`make gate-top` and `make top-soak` were run with it at commit b7e1435
+(figures above), before the fixes of the lane lock, the STOP at an orbit
+boundary and the spy window write, and before the constraint file timed the
+unit resets. `make pnr-summary` reports 25 passed and 19 failed: the
+blocks laid out again with the current constraints pass, 17 have rows of the
+earlier constraints, `dbk_tower_cal_bank` misses hold, and the latency buffer of the readout
+(`dbk_readout_buffer`) has no layout (Known issues). `.ci/run` passed on eight
+cores at commit @CI@. `make mutants-all` ran all 96 rows of the mutant table at
+commit 7d88207: 82 killed, 12 proved equivalent, rows 10 and 84 waived as
+equivalent, none surviving. It was not run again after the fixes. The
+two-core `.ci/run` was not run with the tau finder.
 
 ## Known issues
 
-- The tau finder is not released: the latency buffer of the readout has no layout, so `make pnr-summary` fails for one of its 44 blocks, and the two-core `.ci/run` was not run with it (section Release).
+- The tau finder is not released: 18 blocks have no passing layout at the current constraints (17 keep rows of the earlier constraints and `dbk_tower_cal_bank` missed hold) and the latency buffer of the readout has none at all, so `make pnr-summary` fails for them, `make synth`, `make synth-small`, `make gate-reset` and `make gate-top` were not run on the current RTL and constraints, and the two-core `.ci/run` was not run with the tau finder (section Release).
+- The core reset synchronizer of `dbk_top` and the reset tree from it to the `rst_ni` port of every unit belong to no layout block, and `make synth` leaves recovery, removal and the clock-gate test enables untimed because that net is unbuffered there. Each unit's layout assumes its `rst_ni` changes 50 to 556 ps after the clock, and no run checks that the top-level tree meets it (Layout, section 1.1).
+- Port hold between blocks composes with no margin for clock skew between them: a block is held to change its outputs no earlier than 50 ps after its clock, which is exactly what its neighbour assumes, so a path from one block to the next has only the sum of the two blocks' own hold slacks for skew at the top level. A path from an input port straight to an output port, as in `dbk_top_glue`, has about 0 ps of hold slack by construction.
+- The first layout of `dbk_tower_cal_bank` with the output minimum of -50 ps (commit 32f74bd) missed hold at BC by 2.0 ps on a register-to-output path. The configuration now gives its hold repair a margin of 10 ps, and that layout has not been run (Layout, section 4.1).
 - Of the ten mutant rows drawn over the lines changed for the tau finder, five are equivalent faults: rows 85, 87, 88 and 93 are proved equivalent and row 84 is waived, which brings the waived rows to two (rows 10 and 84). The draw cannot tell a branch of the other finder layer, or an elaboration check, from live logic, so hand rows 94 to 101 were added on tau-only lines of the total layer, the formatter, the serializer and the register decode (each killed by its unit test at seed 1). The ring sum and the isolation compare are shared by both layers and have no tau-only row, and the tau wiring of `dbk_top` has none, because the table's checks are unit tests and proofs. Row 90 is caught only by the assertion `slots_balance_a`, because `queued_o` of the serializer feeds that assertion alone.
 - The e/gamma instance keeps its layout rows because the finder-layer parameter leaves its elaborated design unchanged. Generate blocks, unused functions and conditional operators that select between layers change the elaborated names or cells, so a later edit of these six modules must check the design hashes again (`syn/pnr/fingerprint.py --design`). The tau layer keeps one constant bit for each hadronic field (a packed struct member cannot be empty), which synthesis removes, and the cover point `had_veto_c` of `dbk_egamma_cut` cannot be hit in the tau instance.
 - The small build has 8 tau tiles and N = 8, so its tau sorter never drops a candidate, and truncation of the tau list is tested at the default and swept builds only. `top-tau_burst` drains each burst of eight events within about 1 % of the 1,152-cycle burst period with the sink ready in half the cycles (1,028 to 1,162 cycles from the first accept to the last word), so one event of a burst can still be queued when the next burst starts. A sink slower than that is not tested.
 - The readout is laid out as four blocks, and its latency buffer (`dbk_readout_buffer`, 14 RAM macros) has no layout: after clock tree synthesis its write-data ports, which drive the macro pins with no register between, fail hold by up to 143.6 ps, and the flow's hold repair stops at its limit of 3,333 buffers. A trial with a limit of 60 % of the instances added 9,995 buffers and left the worst path 140.6 ps short, so the cause lies in the block's clock tree or constraints and was not found. `make pnr-summary` fails for this block. The job control and slot accounting in the body of `dbk_readout` belong to no layout block and are timed in `make synth` and `make synth-small` only (Layout, sections 3 and 4.1).
 - The serializer holds a 28-word record buffer and a header register (about 1,900 flip-flops), and when the port is idle the first word of an event leaves one cycle later than before the change. The readout proof checks back-to-back events by induction only, because events of 30 or more words do not finish within its bound of 16 steps, and the event length and the place of the tau words are checked in simulation only.
-- The layout rows were made from several commits, two or three blocks at a time, because the 43 layouts take about 21 hours at two to four threads and up to 12.2 GB (`dbk_spy`). Each row stands for the release by its layout-input fingerprint (Layout, section 4.3). The versions of the flow and its tools were recorded only for the row of `dbk_jet_batch`, and the commit files of the 34 runs before the tau finder did not survive, so a run from a work tree that differed from its commit cannot be excluded for them.
+- The layout rows are made from several commits, several blocks at a time, because the layouts take many hours at two to four threads and up to 12.2 GB (`dbk_spy`). Each row stands for the tree by its layout-input fingerprint (Layout, section 4.3). The rows at the current constraints (commits fab0860 and 8cad738) record the versions of the flow and its tools. `dbk_egamma_window` peaked at 8.6 GB there, so it now runs alone, like `dbk_spy`, `dbk_jet_sum`, `dbk_jet_feed` and `dbk_readout_ser`.
 - `make synth` reports hold slack of -1.9 ps at the fast corner, from a lane receiver's input register straight into its register-file macro (0 levels). The macro model exists for one corner only. Hold is signed off after clock tree synthesis in `make pnr`, where the worst hold slack of the laid-out lane receiver is +16.3 ps at BC.
 - The default build is 2,842,410 cells before layout (`make synth`, commit b7e1435, with the tau finder), more than twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build. The clock-gate cell has a model of its own for the Verilator netlist builds. The platform model was given in its place by hand (`GATE_ICG`, a copy of the one cell) and gave identical logs, but no make target does that.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (Mutants, section 2). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design or of a reference checker bound into the unit. At commit 0fd0b4d, before the reference checkers moved out of the RTL, every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`, which now empties the checkers of `dv/checkers` too), and the test's own checks failed every copy that the first run killed. That run was not repeated on the release commit. The row-5 miter reads the emptied assertion header of its copy in that mode and proves the row equivalent as in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
+- `top-stop_boundary` cannot see the cycle in which a STOP reaches the core, because the specification gives no delay from an APB write to its register. It takes the count of taken accepts from EVENT_COUNT and requires the run state, RO_LOST and RO_EVENTS to agree with it, and the reference model tries each crossing inside the transfer as the first to see the STOP. At the bridge delay of the test one offset of its sweep lands in the boundary cycle, with `pclk_i` at the core period only. `unit-ctrl` checks the exact cycle at every offset from -12 to +12 around a boundary, through the run control's inputs.
+- A read of a disabled lane uses up one of the two pre-lock reads after a lock (Interface, section 5.3), and no directed case puts a disabled lane, or a frame being received with the expected crossing number, on those reads. `top-lock_limit` draws its skews from 0, 1, 3, 4, 7, 10, 13 and 16 only.
+- The reference model confirms an orbit move by markers at one BCN in consecutive orbits (Interface, section 3.2), and no test writes ORBIT_LENGTH between the markers of a move, where this differs from markers ORBIT_LENGTH crossings apart.
+- The RAM wrappers give a changing pseudo-random word as read data outside a valid read in simulation, the same 64-bit pattern in every instance and column. The gate-level macro models give X, which Verilator (`make gate-top`) turns into one value at start-up, so only Icarus (`make gate-reset`) sees an unknown there. Row 19 of the mutant table (a spy RAM enabled while idle) is caught only by the spy's RAM enable assertions, because the extra reads change no defined output.
 - Toggle coverage is not collected.
 - The X checks of the design assertions (`DBK_ASSERT_KNOWN`) cannot fire in Verilator, which simulates two states, so they only act in a four-state simulator. Some assertions of the reference checkers that the simulation builds bind into the units (`dv/checkers`) rest on assumptions of their own. `copy_reads_window_a` of the readout checker numbers crossings without wrap from the record sequence numbers and assumes that an accept comes within 256 crossings of the last record. `density_is_row_mean_a` and `recip_entry_rounded_a` of the pile-up checker take the row sum and count from the design's adder tree, so an error in that tree is left to the unit and top-level tests. The batch checks of the energy-sum checker (`batch_count_restarts_a`, `run_follows_crossing_a`) assume that the batches of a crossing come on consecutive cycles, that batch runs are separated by an idle cycle and that the delay from the rows to the jets of a crossing is fixed. The checkers of the calibration layer and the jet seed frame take the depths of their pipelines as constants, so a change of depth in the unit makes them fire rather than follow it. The formal harness of the readout keeps a reference of its own beside the readout checker, because it is read with `-D SYNTHESIS`, where the checker's assertions are empty.
 - `top-relock_verify` writes LOCK_GOOD while three lanes verify, and the reference model follows each lane with the old and the new value through the frames that the specification leaves free around the copy, then keeps the history that the compared frames agree with. Three to five compared frames tell the two allowed histories of lane 3 apart, because a copy that changes only LOCK_GOOD or LOCK_BAD excludes no crossing, and the test passes at seeds 1 to 12. Where the APB transfer of a LOCK_GOOD write spans an orbit boundary, the model follows the lanes across the later copy only, so the test writes 10 crossings after a boundary. `top-relock_lower` lowers LOCK_GOOD from 15 to 5 while four lanes verify, and a lane whose count has already reached the new value locks at its next good frame, as the specification requires (seeds 1 to 12, lanes 3 and 5 locked at their 12th and 6th good frames). Its lane 1 locks under the old value before the copy, so `top-relock_lower_counts` judges each lane on its own. It lowers LOCK_GOOD while four lanes hold counts of 10, 8, 5 and 2, and a lane that took the new value one copy late would fail alone. At seeds 1 to 12 the lanes lock on good frames 11, 9, 6 and 5, which shows the rule above, at and below the new value. Because the specification lets each lane switch on any frame of its window, a lane that took the new value early but locked later inside the window cannot be told from one that switched later. `top-phase_move_run` spaces its eight moves 66 crossings apart, and the reference model requires at least 50 compared frames, an orbit boundary and a frame with HT above 0 after each cut, and the same after each change in `top-align_latency_change`, which lowers and raises ALIGN_LATENCY in IDLE while crossings flow. `top-align_latency_counters` checks the lane counters exactly in the testbench. At an ALIGN_LATENCY or LANE_ENABLE copy the reference model compares every crossing in flight (phase 0 from 100 cycles before to 9 after the copy) read at the old or the new value, requires a raise to read old then new values with no gap and a lower to leave at most one crossing without a frame, and tries that crossing as read at the old value or not read. It makes this choice crossing by crossing, so a mix of old and new lane enables, or of lane states, that no single history has is accepted, and the lane counters are lenient on those few crossings. `top-align_faults` and `top-align_playback` put CRC errors, a lost and relocked lane, a disabled lane and playback on the crossings around each copy (seeds 1 to 4), with copies at one orbit position only. The earlier HUNT episodes of the test are still shorter than a status read on lanes 1 and 4, so only lane 6 shows HUNT in LANE_STATUS.
@@ -251,7 +277,7 @@ surviving. The two-core `.ci/run` was not run with the tau finder.
 - Builds with CORE_ETA of 8 or 12 run end to end at four sizes (8 x 20, 12 x 12, 8 x 28 and 12 x 24). `make test` runs the `small` test on each and six more tests on them: lane faults at ALIGN_LATENCY copies and relock at core height 8, the Ex and Ey clamps and a spy triggered by a lane failure at core height 12. The other tests of Parameter Sweep, section 3, were run on them by hand at seed 1 and are not in CI. `make test` also runs `lanes` at 12 x 12 and `corners` at 12 x 24, and both passed on all four sizes at seed 1 (Parameter Sweep, section 3.3). The `accuracy` test sends crossings until 10,000 of them, with a margin, have unclamped Ex and Ey by the testbench's own sums, so at 12 x 24 and seed 1, where its random SIN table clamps Ey in 486 crossings, it compares 10,309 crossings with float64 and passes (98.2 % of the allowance). The 8 x 20, 12 x 12 and 8 x 28 builds were not run again with this scenario.
 - The energy sums count jet batches from reset rather than from the first-batch marker that the sorter receives, so a lost batch would misalign HT until the next core reset. No batch is lost in normal operation. In simulation `run_follows_crossing_a` pairs the k-th batch run since reset with the k-th crossing of rows and fires when the delay between them changes, so a lost batch is seen while two crossings are in flight together, but no check acts in the chip. A count restarted by the marker was tried and is not in the design, because the row sums wait in a queue of their own and must be dropped with the lost crossing to stay paired with HT, and even then a build with one core group stays misaligned.
 - The corner test disables a lane that carries none of its directed towers, chosen from the tower map at each build. At the small build, at 12 x 12 and at 16 x 4 no such lane carries core towers, so a halo-only lane is disabled there and the test removes no core tower. The reference model checks every directed pattern in its compared frames by counts and flags (exactly one cluster and one jet on a plateau, none for a halo maximum, a saturated object), and the bit-exact frame comparison checks positions and energies. The array of saturated towers (pattern 14) yields no cluster or jet at any build, because its winning position lies in the halo corner, so it flags ET, Ex and Ey but neither flags nor clamps HT. At the small build the saturated tower of pattern 13 falls in the halo row and yields a saturated jet but no cluster.
-- The reset tests assert `rst_ni` just after a clock edge, never in mid-cycle, and only the APB reset is asserted and released between clock edges. Crossing strobes pause for at least 16 cycles around a core-reset release, because the specification gives no synchronizer delay from which the reference model could place the first crossing, so no crossing flows across a release. Whether a write abandoned by an APB reset reached the core is seen only in its register, so the model decides it only for a reset in the setup phase and accepts the old or the new value otherwise. Every access refused during a core reset takes exactly the eight wait states that the specification allows.
+- The reset tests assert `rst_ni` just after a clock edge, never in mid-cycle, and only the APB reset is asserted and released between clock edges. Crossing strobes pause for at least 16 cycles around a core-reset release, because the reference model does not place the release within the two to three cycles that the specification allows, so no crossing flows across a release. Whether a write abandoned by an APB reset reached the core is seen only in its register, so the model decides it only for a reset in the setup phase and accepts the old or the new value otherwise. Every access refused during a core reset takes exactly the eight wait states that the specification allows.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 - The tests that draw random physics thresholds take TAU_SEED_THRESHOLD from 0 to 600 only, because the random tower arrays hold few larger totals and the random test of every swept build must compare at least one tau. Thresholds from 601 to 2047 are run in the directed cases of `top-tau_thresholds_small` (2046 and 2047) alone. Tests that write no physics threshold, among them `accuracy`, `readout`, the soaks and `tau_burst`, run the tau finder at the reset values of its registers.
 
