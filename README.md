@@ -130,11 +130,11 @@ here, is laid out as its register block, serializer and two RAM blocks.
 A unit's `rst_ni`, which the core reset synchronizer drives, is budgeted like
 any other input, the output minimum delay is -50 ps against an input minimum
 of 50 ps, and recovery and removal are checked from placement on (Layout,
-sections 1 and 1.1). With these constraints, 25 of the 44 blocks have been
+sections 1 and 1.1). With these constraints, 26 of the 44 blocks have been
 laid out again by `make pnr-<block>` from commit fab0860 or 8cad738, whose
 layout inputs are the same for those blocks, with every net routed, no DRC
 violation and no negative setup, hold, recovery or removal slack at either
-corner. Seventeen blocks keep rows of the earlier constraints, which carry no
+corner. Sixteen blocks keep rows of the earlier constraints, which carry no
 recovery or removal figures, and `make pnr-summary` fails them. The first
 layout of `dbk_tower_cal_bank` with these constraints (commit 32f74bd) missed
 hold at BC by 2.0 ps, and it has not been laid out again with the hold repair
@@ -172,7 +172,7 @@ between `pclk_i` and `clk_i` to one core period, and in the laid-out
 | `dbk_pileup` | 19,999 | 1301.9 / 1792.5 ps | 59.3 / 27.1 ps | not recorded | not recorded | 2d65313 | `make pnr-dbk_pileup` |
 | `dbk_jet_sum` (jet window sums) | 33,237 | 896.0 / 1603.6 ps | 76.3 / 52.0 ps | not recorded | not recorded | 2d65313 | `make pnr-dbk_jet_sum` |
 | `dbk_top_glue` (accept register and register-bus mux) | 662 | 1482.7 / 1584.4 ps | 0.0 / 0.0 ps | 2066.6 / 2157.1 ps | 47.3 / 48.5 ps | fab0860 | `make pnr-dbk_top_glue` |
-| `dbk_esums` | 25,670 | 1280.1 / 1783.7 ps | 26.2 / 26.3 ps | not recorded | not recorded | 2d65313 | `make pnr-dbk_esums` |
+| `dbk_esums` | 25,672 | 1278.3 / 1785.5 ps | 21.9 / 10.7 ps | 1526.1 / 1874.5 ps | 52.2 / 55.6 ps | 8cad738 | `make pnr-dbk_esums` |
 | `dbk_out_fmt` (output frame formatter) | 13,297 | 1654.6 / 1924.2 ps | 46.8 / 24.3 ps | not recorded | not recorded | fea8e58 | `make pnr-dbk_out_fmt` |
 | `dbk_egamma_cut` (e/gamma hadronic veto, isolation and candidates) | 10,807 | 964.6 / 1630.0 ps | 29.7 / 6.9 ps | 2206.9 / 2212.4 ps | 29.7 / 33.9 ps | 8cad738 | `make pnr-dbk_egamma_cut` |
 | `dbk_egamma_row` (e/gamma quantities of one array row) | 6,786 | 1097.4 / 1703.8 ps | 99.6 / 49.7 ps | not recorded | not recorded | 0b23698 | `make pnr-dbk_egamma_row` |
@@ -237,8 +237,8 @@ are in the tree, and `make synth`, `make synth-small`, `make gate-reset`,
 `make gate-top` and `make top-soak` were run with it at commit b7e1435
 (figures above), before the fixes of the lane lock, the STOP at an orbit
 boundary and the spy window write, and before the constraint file timed the
-unit resets. `make pnr-summary` reports 25 passed and 19 failed: the
-blocks laid out again with the current constraints pass, 17 have rows of the
+unit resets. `make pnr-summary` reports 26 passed and 18 failed: the
+blocks laid out again with the current constraints pass, 16 have rows of the
 earlier constraints, `dbk_tower_cal_bank` misses hold, and the latency buffer of the readout
 (`dbk_readout_buffer`) has no layout (Known issues). `.ci/run` passed on eight
 cores at commit @CI@. `make mutants-all` ran all 96 rows of the mutant table at
@@ -248,7 +248,7 @@ two-core `.ci/run` was not run with the tau finder.
 
 ## Known issues
 
-- The tau finder is not released: 18 blocks have no passing layout at the current constraints (17 keep rows of the earlier constraints and `dbk_tower_cal_bank` missed hold) and the latency buffer of the readout has none at all, so `make pnr-summary` fails for them, `make synth`, `make synth-small`, `make gate-reset` and `make gate-top` were not run on the current RTL and constraints, and the two-core `.ci/run` was not run with the tau finder (section Release).
+- The tau finder is not released: 17 blocks have no passing layout at the current constraints (16 keep rows of the earlier constraints and `dbk_tower_cal_bank` missed hold) and the latency buffer of the readout has none at all, so `make pnr-summary` fails for them, `make synth`, `make synth-small`, `make gate-reset` and `make gate-top` were not run on the current RTL and constraints, and the two-core `.ci/run` was not run with the tau finder (section Release).
 - The core reset synchronizer of `dbk_top` and the reset tree from it to the `rst_ni` port of every unit belong to no layout block, and `make synth` leaves recovery, removal and the clock-gate test enables untimed because that net is unbuffered there. Each unit's layout assumes its `rst_ni` changes 50 to 556 ps after the clock, and no run checks that the top-level tree meets it (Layout, section 1.1).
 - Port hold between blocks composes with no margin for clock skew between them: a block is held to change its outputs no earlier than 50 ps after its clock, which is exactly what its neighbour assumes, so a path from one block to the next has only the sum of the two blocks' own hold slacks for skew at the top level. A path from an input port straight to an output port, as in `dbk_top_glue`, has about 0 ps of hold slack by construction.
 - The first layout of `dbk_tower_cal_bank` with the output minimum of -50 ps (commit 32f74bd) missed hold at BC by 2.0 ps on a register-to-output path. The configuration now gives its hold repair a margin of 10 ps, and that layout has not been run (Layout, section 4.1).
