@@ -130,11 +130,11 @@ here, is laid out as its register block, serializer and two RAM blocks.
 A unit's `rst_ni`, which the core reset synchronizer drives, is budgeted like
 any other input, the output minimum delay is -50 ps against an input minimum
 of 50 ps, and recovery and removal are checked from placement on (Layout,
-sections 1 and 1.1). With these constraints, 26 of the 44 blocks have been
+sections 1 and 1.1). With these constraints, 27 of the 44 blocks have been
 laid out again by `make pnr-<block>` from commit fab0860 or 8cad738, whose
 layout inputs are the same for those blocks, with every net routed, no DRC
 violation and no negative setup, hold, recovery or removal slack at either
-corner. Sixteen blocks keep rows of the earlier constraints, which carry no
+corner. Fifteen blocks keep rows of the earlier constraints, which carry no
 recovery or removal figures, and `make pnr-summary` fails them. The first
 layout of `dbk_tower_cal_bank` with these constraints (commit 32f74bd) missed
 hold at BC by 2.0 ps, and it has not been laid out again with the hold repair
@@ -182,7 +182,7 @@ between `pclk_i` and `clk_i` to one core period, and in the laid-out
 | `dbk_tower_cal_select` (capture, table select and layer slices of a lane) | 6,297 | 1487.9 / 1887.3 ps | 27.9 / 13.8 ps | 2199.3 / 2211.0 ps | 33.9 / 36.0 ps | 8cad738 | `make pnr-dbk_tower_cal_select` |
 | `dbk_egamma_tile` (e/gamma tile seed select and cluster energy) | 5,687 | 1070.9 / 1684.5 ps | 25.2 / 5.0 ps | 2217.6 / 2216.9 ps | 25.2 / 34.4 ps | fab0860 | `make pnr-dbk_egamma_tile` |
 | `dbk_link_align` (crossing tags, read decision and aligned output) | 3,814 | 1455.3 / 1875.9 ps | 39.6 / 5.1 ps | 2018.4 / 2116.8 ps | 49.2 / 47.5 ps | fab0860 | `make pnr-dbk_link_align` |
-| `dbk_jet_seed_vmax` (vertical maximum filter of the jet seed) | 15,092 | 1177.5 / 1745.5 ps | 85.3 / 38.0 ps | not recorded | not recorded | c4572a8 | `make pnr-dbk_jet_seed_vmax` |
+| `dbk_jet_seed_vmax` (vertical maximum filter of the jet seed) | 15,092 | 1133.6 / 1730.1 ps | 66.7 / 5.9 ps | no reset pins | no reset pins | 8cad738 | `make pnr-dbk_jet_seed_vmax` |
 | `dbk_jet_seed_hmax` (horizontal maximum filter and seed eligibility) | 15,499 | 982.7 / 1665.7 ps | 47.9 / 8.6 ps | no reset pins | no reset pins | 8cad738 | `make pnr-dbk_jet_seed_hmax` |
 | `dbk_jet_seed_frame` (3x3 seed sums and their row frame) | 24,231 | 1209.1 / 1745.3 ps | 54.4 / 21.0 ps | not recorded | not recorded | c4572a8 | `make pnr-dbk_jet_seed_frame` |
 | `dbk_egamma_sums` (cluster, hadronic and ring sums of the e/gamma finder) | 18,053 | 1127.0 / 1712.5 ps | 52.5 / 46.2 ps | not recorded | not recorded | c5b91a1 | `make pnr-dbk_egamma_sums` |
@@ -237,8 +237,8 @@ are in the tree, and `make synth`, `make synth-small`, `make gate-reset`,
 `make gate-top` and `make top-soak` were run with it at commit b7e1435
 (figures above), before the fixes of the lane lock, the STOP at an orbit
 boundary and the spy window write, and before the constraint file timed the
-unit resets. `make pnr-summary` reports 26 passed and 18 failed: the
-blocks laid out again with the current constraints pass, 16 have rows of the
+unit resets. `make pnr-summary` reports 27 passed and 17 failed: the
+blocks laid out again with the current constraints pass, 15 have rows of the
 earlier constraints, `dbk_tower_cal_bank` misses hold, and the latency buffer of the readout
 (`dbk_readout_buffer`) has no layout (Known issues). `.ci/run` passed on eight
 cores at commit @CI@. `make mutants-all` ran all 96 rows of the mutant table at
@@ -248,7 +248,7 @@ two-core `.ci/run` was not run with the tau finder.
 
 ## Known issues
 
-- The tau finder is not released: 17 blocks have no passing layout at the current constraints (16 keep rows of the earlier constraints and `dbk_tower_cal_bank` missed hold) and the latency buffer of the readout has none at all, so `make pnr-summary` fails for them, `make synth`, `make synth-small`, `make gate-reset` and `make gate-top` were not run on the current RTL and constraints, and the two-core `.ci/run` was not run with the tau finder (section Release).
+- The tau finder is not released: 16 blocks have no passing layout at the current constraints (15 keep rows of the earlier constraints and `dbk_tower_cal_bank` missed hold) and the latency buffer of the readout has none at all, so `make pnr-summary` fails for them, `make synth`, `make synth-small`, `make gate-reset` and `make gate-top` were not run on the current RTL and constraints, and the two-core `.ci/run` was not run with the tau finder (section Release).
 - The core reset synchronizer of `dbk_top` and the reset tree from it to the `rst_ni` port of every unit belong to no layout block, and `make synth` leaves recovery, removal and the clock-gate test enables untimed because that net is unbuffered there. Each unit's layout assumes its `rst_ni` changes 50 to 556 ps after the clock, and no run checks that the top-level tree meets it (Layout, section 1.1).
 - Port hold between blocks composes with no margin for clock skew between them: a block is held to change its outputs no earlier than 50 ps after its clock, which is exactly what its neighbour assumes, so a path from one block to the next has only the sum of the two blocks' own hold slacks for skew at the top level. A path from an input port straight to an output port, as in `dbk_top_glue`, has about 0 ps of hold slack by construction.
 - The first layout of `dbk_tower_cal_bank` with the output minimum of -50 ps (commit 32f74bd) missed hold at BC by 2.0 ps on a register-to-output path. The configuration now gives its hold repair a margin of 10 ps, and that layout has not been run (Layout, section 4.1).
