@@ -241,7 +241,7 @@ unit resets. `make pnr-summary` reports 27 passed and 17 failed: the
 blocks laid out again with the current constraints pass, 15 have rows of the
 earlier constraints, `dbk_tower_cal_bank` misses hold, and the latency buffer of the readout
 (`dbk_readout_buffer`) has no layout (Known issues). `.ci/run` passed on eight
-cores at commit @CI@. `make mutants-all` ran all 96 rows of the mutant table at
+cores at commit 90bd2c8 (39.6 minutes, memory budget 10 GB, 104 tests, 95.8 % and 97.5 % coverage, every proof, 38 drawn mutants). `make mutants-all` ran all 96 rows of the mutant table at
 commit 7d88207: 82 killed, 12 proved equivalent, rows 10 and 84 waived as
 equivalent, none surviving. It was not run again after the fixes. The
 two-core `.ci/run` was not run with the tau finder.
