@@ -191,11 +191,12 @@ module dbk_readout
   // --------------------------------------------------------------------------
   // Latency buffer
   // --------------------------------------------------------------------------
-  dbk_ram_sp #(
+  dbk_ram_sp_staged #(
       .DEPTH(LATENCY_ROWS),
       .WIDTH(RECORD_W)
   ) u_latency_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (lb_write || lb_read),
       .we_i   (lb_write),
       .addr_i (lb_write ? LB_ADDR_W'(rec_seq_i) : job_row_q),

@@ -579,6 +579,25 @@ module tb_readout;
       end
     end
     cycle++;
+
+    // Records come from rising-edge logic, as in dbk_top, because the latency
+    // buffer takes its request on the falling edge. Records are written in
+    // order, so a shorter delay never skips a crossing.
+    rec_valid <= 1'b0;
+    if (write_due.size() > 0 && cycle >= write_due[0].cycle) begin
+      int x;
+      x = write_due[0].xing;
+      void'(write_due.pop_front());
+      if (rst_n) begin
+        if (cycle > pending_acc_cycle && cycle <= pending_acc_cycle + MAX_WINDOW + 1) begin
+          copy_collisions++;
+        end
+        rec_valid <= 1'b1;
+        rec       <= record_of(x);
+        rec_seq   <= SEQ_W'(x % ROWS);
+        row_xing[x%ROWS] = x;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -614,7 +633,6 @@ module tb_readout;
     int length;
 
     rst_n     <= (cycle >= 6) && !reset_request;
-    rec_valid <= 1'b0;
     acc_valid <= 1'b0;
     cnt_clear <= 1'b0;
 
@@ -654,22 +672,6 @@ module tb_readout;
       acc_seq   <= SEQ_W'(acc_xing % ROWS);
       acc_event <= EVENT_W'(next_event);
       next_event++;
-    end
-
-    // Records are written in order, so a shorter delay never skips a crossing
-    if (write_due.size() > 0 && cycle >= write_due[0].cycle) begin
-      int x;
-      x = write_due[0].xing;
-      void'(write_due.pop_front());
-      if (rst_n) begin
-        if (cycle > pending_acc_cycle && cycle <= pending_acc_cycle + MAX_WINDOW + 1) begin
-          copy_collisions++;
-        end
-        rec_valid <= 1'b1;
-        rec       <= record_of(x);
-        rec_seq   <= SEQ_W'(x % ROWS);
-        row_xing[x%ROWS] = x;
-      end
     end
 
     unique case (sink_mode)
