@@ -29,10 +29,10 @@ simulation. These are placed at the end of the RTL module, in a checker under
 ``dv/formal`` where the property spans a whole unit. Concurrent assertions use
 a small reference of their own, built only outside synthesis. Four references
 are shared with the proofs instead. The timing harness and ``dbk_timing_chk``
-include one reference of the crossing number and the orbit candidate
-(``dbk_timing_ref.svh``). The lane harness reads the lane checker
-(``dbk_lane_rx_chk``) with its bind and states its properties on the model of
-that checker. The bridge harness and ``dbk_ctrl_sva`` instantiate one tracker
+instantiate one reference of the ORBIT_LENGTH in use, the crossing number and
+the orbit candidate (``dbk_timing_ref``). The lane harness reads the lane
+checker (``dbk_lane_rx_chk``) with its bind and states its properties on the
+model of that checker. The bridge harness and ``dbk_ctrl_sva`` instantiate one tracker
 of the core reset history and the wait states of an APB access
 (``dbk_apb_access_track``). The sorter harness
 and ``dbk_sorter_sva`` take the rank order of the candidates from one package
@@ -280,17 +280,20 @@ the orbit that it ends never carried the marker. The design drops a candidate
 as soon as its BCN passes without a marker, so helper invariants tie the two
 candidates only while the design holds one. An orbit is at least 144 cycles,
 so the base case never reaches a confirmed move and the property rests on the
-induction step. The harness and ``dbk_timing_chk`` include this reference from
-one file, so the proof and simulation check against the same model.
+induction step. The harness and ``dbk_timing_chk`` instantiate this reference
+(``dbk_timing_ref``), so the proof and simulation check against the same model.
 
 The reference takes ORBIT_LENGTH from the cycle before a crossing start, or
 from two cycles before when the crossing before lasted one cycle, as the
 design does. The Dubreka-CJT Interface gives no delay from a write to its
-register beyond the transfer, so this lag cannot be seen at the ports. An
-orbit that a write shortens below the BCN of a held candidate wraps before it
-reaches that BCN (Dubreka-CJT Interface, section 11.8), and the design then
-drops the candidate at the wrap. The proof includes this drop, and as with a
-confirmed move its base case is far too short to reach it. ``unit-ctrl`` also
+register beyond the transfer, so this lag cannot be seen at the ports. The two
+ORBIT_LENGTH registers of the reference have no reset and load in every cycle,
+reset included, because the helper invariants of the proof compare them with
+the design from the second cycle after reset. An orbit that a write shortens
+below the BCN of a held candidate wraps before it reaches that BCN
+(Dubreka-CJT Interface, section 11.8), and the design then drops the candidate
+at the wrap. The proof includes this drop, and as with a confirmed move its
+base case is far too short to reach it. ``unit-ctrl`` also
 tests the drop in simulation and reaches the RTL cover point
 ``timing_orbit_cand_unreached_c``.
 

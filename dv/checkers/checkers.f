@@ -1,5 +1,4 @@
 // Reference checkers bound into the RTL units of every simulation build
-+incdir+dv/checkers
 dv/checkers/dbk_esums_chk.sv
 dv/checkers/dbk_pileup_chk.sv
 dv/checkers/dbk_tower_cal_select_chk.sv
@@ -10,6 +9,7 @@ dv/checkers/dbk_jet_cand_chk.sv
 dv/checkers/dbk_readout_regs_chk.sv
 dv/checkers/dbk_readout_chk.sv
 dv/checkers/dbk_lane_rx_chk.sv
+dv/checkers/dbk_timing_ref.sv
 dv/checkers/dbk_timing_chk.sv
 dv/checkers/dbk_apb_slave_chk.sv
 dv/checkers/dbk_reg_master_chk.sv

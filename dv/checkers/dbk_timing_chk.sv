@@ -23,60 +23,45 @@ module dbk_timing_chk
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(CROSSING_CYCLES - 1);
 
   // ==========================================================================
-  // Cycles since the crossing start and the settings in use
+  // Cycles since the crossing start and STROBE_CONFIRM in use
   // ==========================================================================
   logic [  PHASE_W-1:0] since_q;
-  logic                 start_q;
-  logic [    BCN_W-1:0] length_q;
-  logic [    BCN_W-1:0] length_before_q;
   logic [CONFIRM_W-1:0] confirm_q;
-  logic                 xing_start;
-  logic                 phase_locked;
-  logic                 orbit_locked;
-  logic                 marker;
-  logic [    BCN_W-1:0] bcn;
-  logic [    BCN_W-1:0] orbit_length;
 
-  assign xing_start   = xing_start_i;
-  assign phase_locked = phase_locked_i;
-  assign orbit_locked = orbit_locked_i;
-  assign marker       = marker_i;
-  assign bcn          = bcn_i;
-
-  // STROBE_CONFIRM and ORBIT_LENGTH are taken one cycle late as in the
-  // design, or two for a start right after a start. The Interface gives no
-  // delay from an APB write to its register beyond the transfer, so these lags
-  // cannot be seen at the ports.
-  assign orbit_length = start_q ? length_before_q : length_q;
+  // STROBE_CONFIRM is taken one cycle late as in the design. The Interface
+  // gives no delay from an APB write to its register beyond the transfer, so
+  // this lag cannot be seen at the ports.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q   <= '0;
+      confirm_q <= '0;
+    end else begin
+      since_q   <= xing_start_i ? '0 : ((since_q == '1) ? since_q : since_q + 1'b1);
+      confirm_q <= strobe_confirm_i;
+    end
+  end
 
   // ==========================================================================
   // Reference crossing number and orbit candidate
   // ==========================================================================
-  `include "dbk_timing_ref.svh"
+  logic [BCN_W-1:0] bcn_next;
+  logic             marker_move;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_q         <= '0;
-      start_q         <= 1'b0;
-      length_q        <= '0;
-      length_before_q <= '0;
-      confirm_q       <= '0;
-      cand_valid_q    <= 1'b0;
-      cand_bcn_q      <= '0;
-      cand_count_q    <= '0;
-      cand_renewed_q  <= 1'b0;
-    end else begin
-      since_q         <= xing_start_i ? '0 : ((since_q == '1) ? since_q : since_q + 1'b1);
-      start_q         <= xing_start_i;
-      length_q        <= orbit_length_i;
-      length_before_q <= length_q;
-      confirm_q       <= strobe_confirm_i;
-      cand_valid_q    <= cand_valid_d;
-      cand_bcn_q      <= cand_bcn_d;
-      cand_count_q    <= cand_count_d;
-      cand_renewed_q  <= cand_renewed_d;
-    end
-  end
+  dbk_timing_ref #(
+      .CONFIRM_W(CONFIRM_W)
+  ) u_ref (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .xing_start_i    (xing_start_i),
+      .phase_locked_i  (phase_locked_i),
+      .orbit_locked_i  (orbit_locked_i),
+      .marker_i        (marker_i),
+      .bcn_i           (bcn_i),
+      .orbit_length_i  (orbit_length_i),
+      .strobe_confirm_i(confirm_q),
+      .bcn_next_o      (bcn_next),
+      .marker_move_o   (marker_move)
+  );
 
   // ==========================================================================
   // Assertions

@@ -103,64 +103,54 @@ module fv_timing
   logic               orbit_pin_q;
   logic [PHASE_W-1:0] ref_phase_q;
   logic               started_q;
-  logic               start_q;
-  logic [  BCN_W-1:0] length_q;
-  logic [  BCN_W-1:0] length_before_q;
   logic               marker;
-  logic [  BCN_W-1:0] orbit_length;
   logic               strobe_move_allowed;
+  logic [  BCN_W-1:0] bcn_next;
+  logic               marker_move;
 
   // Pin history, bit n holding the pin n cycles ago
   always_ff @(posedge clk_i) begin
     if (init_q) begin
       strobe_hist_q <= '0;
       orbit_pin_q   <= 1'b0;
-      start_q       <= 1'b0;
     end else begin
       strobe_hist_q <= {strobe_hist_q[HISTORY-1:1], bc_strobe_i};
       orbit_pin_q   <= orbit_i;
-      start_q       <= xing_start;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    length_q        <= orbit_length_i;
-    length_before_q <= length_q;
   end
 
   // A crossing may start off schedule only on a strobe that had a strobe one
   // crossing earlier at the same position
   assign strobe_move_allowed = strobe_hist_q[1] && strobe_hist_q[HISTORY];
-
-  // ORBIT_LENGTH counts from the cycle before a crossing start, or from two
-  // cycles before when the crossing before lasted one cycle, as in the design
   assign marker              = xing_start && orbit_pin_q;
-  assign orbit_length        = start_q ? length_before_q : length_q;
-
-  `include "dbk_timing_ref.svh"
 
   always_ff @(posedge clk_i) begin
     if (init_q) begin
-      ref_phase_q    <= '0;
-      started_q      <= 1'b0;
-      cand_valid_q   <= 1'b0;
-      cand_bcn_q     <= '0;
-      cand_count_q   <= '0;
-      cand_renewed_q <= 1'b0;
-    end else begin
-      if (xing_start) begin
-        ref_phase_q <= PHASE_W'(1);
-        started_q   <= 1'b1;
-      end else if (phase_locked) begin
-        ref_phase_q <= (ref_phase_q == PHASE_W'(CROSSING_CYCLES - 1)) ? '0 : ref_phase_q + 1'b1;
-      end
-
-      cand_valid_q   <= cand_valid_d;
-      cand_bcn_q     <= cand_bcn_d;
-      cand_count_q   <= cand_count_d;
-      cand_renewed_q <= cand_renewed_d;
+      ref_phase_q <= '0;
+      started_q   <= 1'b0;
+    end else if (xing_start) begin
+      ref_phase_q <= PHASE_W'(1);
+      started_q   <= 1'b1;
+    end else if (phase_locked) begin
+      ref_phase_q <= (ref_phase_q == PHASE_W'(CROSSING_CYCLES - 1)) ? '0 : ref_phase_q + 1'b1;
     end
   end
+
+  dbk_timing_ref #(
+      .CONFIRM_W(CONFIRM_W)
+  ) u_ref (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .xing_start_i    (xing_start),
+      .phase_locked_i  (phase_locked),
+      .orbit_locked_i  (orbit_locked),
+      .marker_i        (marker),
+      .bcn_i           (bcn),
+      .orbit_length_i  (orbit_length_i),
+      .strobe_confirm_i(confirm_q),
+      .bcn_next_o      (bcn_next),
+      .marker_move_o   (marker_move)
+  );
 
 `ifdef FV_DROP_COVER
   // Drop cover stimulus. The drop takes two orbits of 16 crossings or more,
@@ -201,7 +191,8 @@ module fv_timing
       cover (xing_start && (ref_phase_q != '0));
 `else
       // An orbit wrap drops a candidate that the orbit never reached
-      cover (orbit_wrap && cand_valid_q && !cand_renewed_q && (bcn < cand_bcn_q));
+      cover (u_ref.orbit_wrap && u_ref.cand_valid_q && !u_ref.cand_renewed_q
+             && (bcn < u_ref.cand_bcn_q));
 `endif
 
       // An off-schedule crossing start needs a confirmed strobe
@@ -210,7 +201,8 @@ module fv_timing
       end
 
       // A crossing that starts under a settled ORBIT_LENGTH has a BCN below it
-      if (xing_start && (orbit_length_i == length_q) && (length_q == length_before_q)) begin
+      if (xing_start && (orbit_length_i == u_ref.length_q)
+          && (u_ref.length_q == u_ref.length_before_q)) begin
         assert (u_dut.bcn_cur <= orbit_length_i - 1'b1);
       end
     end
@@ -243,10 +235,10 @@ module fv_timing
     if (rst_n && settled_q) begin
       assert (started_q == phase_locked);
       assert (u_dut.phase_q <= PHASE_W'(CROSSING_CYCLES - 1));
-      assert (u_dut.last_bcn_q == length_q - 1'b1);
-      assert (length_q >= BCN_W'(ORBIT_LENGTH_MIN));
-      assert (length_before_q >= BCN_W'(ORBIT_LENGTH_MIN));
-      assert (start_q == u_dut.event_pending_q);
+      assert (u_dut.last_bcn_q == u_ref.length_q - 1'b1);
+      assert (u_ref.length_q >= BCN_W'(ORBIT_LENGTH_MIN));
+      assert (u_ref.length_before_q >= BCN_W'(ORBIT_LENGTH_MIN));
+      assert (u_ref.start_q == u_dut.event_pending_q);
       assert (!u_dut.confirm_single_q);
       if (orbit_locked) begin
         assert (phase_locked);
@@ -254,7 +246,7 @@ module fv_timing
       if (phase_locked) begin
         assert (ref_phase_q == u_dut.phase_q);
         assert (u_dut.bcn_next_q == bcn_next);
-        assert (u_dut.wrap_pending_q == (bcn >= orbit_length - 1'b1));
+        assert (u_dut.wrap_pending_q == (bcn >= u_ref.orbit_length - 1'b1));
       end else begin
         assert (!u_dut.strobe_cand_valid_q);
         assert (bcn == '0);
@@ -264,19 +256,19 @@ module fv_timing
       // Orbit candidate of the design against the reference. The design drops
       // a candidate whose BCN passes without a marker, the reference at the
       // next wrap.
-      if (cand_valid_q) begin
+      if (u_ref.cand_valid_q) begin
         assert (orbit_locked);
-        assert (cand_bcn_q != '0);
-        assert (cand_count_q != '0);
-        assert (cand_count_q < confirm_q);
-        assert (cand_renewed_q == (bcn >= cand_bcn_q) || !u_dut.orbit_cand_valid_q);
+        assert (u_ref.cand_bcn_q != '0);
+        assert (u_ref.cand_count_q != '0);
+        assert (u_ref.cand_count_q < confirm_q);
+        assert (u_ref.cand_renewed_q == (bcn >= u_ref.cand_bcn_q) || !u_dut.orbit_cand_valid_q);
       end
       if (u_dut.orbit_cand_valid_q) begin
-        assert (cand_valid_q && (cand_bcn_q == u_dut.orbit_cand_bcn_q));
-        assert (cand_count_q == u_dut.orbit_cand_count_q);
-        assert (cand_renewed_q == u_dut.orbit_cand_renewed_q);
-      end else if (cand_valid_q) begin
-        assert (!cand_renewed_q && (bcn >= cand_bcn_q));
+        assert (u_ref.cand_valid_q && (u_ref.cand_bcn_q == u_dut.orbit_cand_bcn_q));
+        assert (u_ref.cand_count_q == u_dut.orbit_cand_count_q);
+        assert (u_ref.cand_renewed_q == u_dut.orbit_cand_renewed_q);
+      end else if (u_ref.cand_valid_q) begin
+        assert (!u_ref.cand_renewed_q && (bcn >= u_ref.cand_bcn_q));
       end
       if (u_dut.strobe_cand_valid_q) begin
         assert (u_dut.strobe_cand_count_q != '0);

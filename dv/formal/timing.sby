@@ -16,8 +16,8 @@ drop_cov: skip 299
 smtbmc yices
 
 [script]
-~drop_cov: read_slang -D SYNTHESIS -I . --top fv_timing dbk_pkg.sv dbk_timing.sv fv_timing.sv
-drop_cov: read_slang -D SYNTHESIS -D FV_DROP_COVER -I . --top fv_timing dbk_pkg.sv dbk_timing.sv fv_timing.sv
+~drop_cov: read_slang -D SYNTHESIS -I . --top fv_timing dbk_pkg.sv dbk_timing.sv dbk_timing_ref.sv fv_timing.sv
+drop_cov: read_slang -D SYNTHESIS -D FV_DROP_COVER -I . --top fv_timing dbk_pkg.sv dbk_timing.sv dbk_timing_ref.sv fv_timing.sv
 prep -top fv_timing
 flatten
 setundef -undriven -anyseq
@@ -26,5 +26,5 @@ setundef -undriven -anyseq
 ../../rtl/common/dbk_assert.svh
 ../../rtl/common/dbk_pkg.sv
 ../../rtl/ctrl/dbk_timing.sv
-../checkers/dbk_timing_ref.svh
+../checkers/dbk_timing_ref.sv
 fv_timing.sv

@@ -10,7 +10,7 @@ rtl/top/dbk_top_glue.sv
 dv/unit/ctrl/tb_ctrl.sv
 dv/formal/dbk_apb_access_track.sv
 dv/formal/dbk_ctrl_sva.sv
-+incdir+dv/checkers
+dv/checkers/dbk_timing_ref.sv
 dv/checkers/dbk_timing_chk.sv
 dv/checkers/dbk_apb_slave_chk.sv
 dv/checkers/dbk_reg_master_chk.sv
