@@ -4,7 +4,8 @@
 
 class tb_gt_sink;
 
-  // Payload slots of the taus, the last three slots unused
+  // Payload slots of the failed-lane mask and the taus, the last three slots unused
+  localparam int MASK_SLOT = 35;
   localparam int TAU_SLOT = 37;
   localparam int NUM_SLOTS = NUM_OUT_LANES * OUT_SLOTS_PER_LANE;
 
@@ -79,36 +80,70 @@ class tb_gt_sink;
     end
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Stored frames
+  // --------------------------------------------------------------------------
   // Slot p = 14k + 2(w - 1) + h sits in word w of lane k, half h
-  function logic [31:0] slot_word(int slot);
+  static function logic [31:0] frame_slot(out_frame_t frame, int slot);
     int lane;
     int half;
     int word;
     lane = slot / OUT_SLOTS_PER_LANE;
     half = slot % 2;
     word = (slot % OUT_SLOTS_PER_LANE) / 2 + 1;
-    return words[lane][word][32*half+:32];
+    return frame.words[WORDS_PER_FRAME*lane+word][32*half+:32];
   endfunction
 
+  // Both mask slots, lanes beyond NUM_LANES included
+  static function logic [63:0] mask_field(out_frame_t frame);
+    return {frame_slot(frame, MASK_SLOT + 1), frame_slot(frame, MASK_SLOT)};
+  endfunction
+
+  static function lane_mask_t failed_lanes(out_frame_t frame);
+    logic [63:0] field;
+    field = mask_field(frame);
+    return field[NUM_LANES-1:0];
+  endfunction
+
+  // Number of recent frames with these labels, the last of them in frame
+  function int find_recent(int data_bcn, longint data_orbit, output out_frame_t frame);
+    int found;
+    found = 0;
+    foreach (recent[f]) begin
+      if (recent[f].data_bcn == data_bcn && recent[f].data_orbit == data_orbit) begin
+        frame = recent[f];
+        found++;
+      end
+    end
+    return found;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Checks of a whole frame
+  // --------------------------------------------------------------------------
   function void finish_frame();
     string             line;
     logic       [63:0] head;
     logic       [15:0] crc;
-    int                data_bcn;
-    longint            data_orbit;
+    out_frame_t        frame;
+    logic       [63:0] field;
     lane_mask_t        mask;
-    logic       [63:0] mask_words;
 
     frames++;
-    line = $sformatf("%0d", frame_cycle);
+    head             = words[0][0];
+    frame.cycle      = frame_cycle;
+    frame.data_bcn   = int'(head[49:38]);
+    frame.data_orbit = longint'(head[37:6]);
+    line             = $sformatf("%0d", frame_cycle);
     for (int lane = 0; lane < NUM_OUT_LANES; lane++) begin
-      for (int word = 0; word < WORDS_PER_FRAME; word++)
-      line = {line, " ", hex64(words[lane][word])};
+      for (int word = 0; word < WORDS_PER_FRAME; word++) begin
+        frame.words[WORDS_PER_FRAME*lane+word] = words[lane][word];
+        line = {line, " ", hex64(words[lane][word])};
+      end
     end
     $fdisplay(out_fd, "%s", line);
 
     // Per-lane format
-    head = words[0][0];
     for (int lane = 0; lane < NUM_OUT_LANES; lane++) begin
       if (words[lane][0][63:52] !== OUT_MARKER)
         fail($sformatf("output lane %0d: bad marker", lane));
@@ -138,40 +173,26 @@ class tb_gt_sink;
     // Tau slots, then zero slots from TAU_SLOT + NUM_OBJECTS to 55
     for (int slot = TAU_SLOT; slot < TAU_SLOT + NUM_OBJECTS; slot++) begin
       obj_t object;
-      object = obj_t'(slot_word(slot));
+      object = obj_t'(frame_slot(frame, slot));
       if (object.reserved !== '0 || (object != '0 && object.valid !== 1'b1))
         fail($sformatf("output slot %0d: reserved or valid bit of a tau", slot));
     end
     for (int slot = TAU_SLOT + NUM_OBJECTS; slot < NUM_SLOTS; slot++) begin
-      if (slot_word(slot) !== '0) fail($sformatf("output slot %0d not zero", slot));
+      if (frame_slot(frame, slot) !== '0) fail($sformatf("output slot %0d not zero", slot));
     end
 
     // Failed-lane mask
-    mask_words = {words[2][5][31:0], words[2][4][63:32]};
-    if (NUM_LANES < 64 && mask_words[63:NUM_LANES] !== '0)
+    field = mask_field(frame);
+    if (NUM_LANES < 64 && field[63:NUM_LANES] !== '0)
       fail("failed-lane mask bits beyond NUM_LANES");
-    mask      = mask_words[NUM_LANES-1:0];
+    mask      = failed_lanes(frame);
     last_mask = mask;
     if (head[5] !== (|mask)) fail("header lane-failed bit differs from the mask");
     for (int lane = 0; lane < NUM_LANES; lane++) if (mask[lane]) fail_frames[lane]++;
 
-    data_bcn   = int'(head[49:38]);
-    data_orbit = longint'(head[37:6]);
-    keep_recent(data_bcn, data_orbit);
-    if (armed) check_sequence(data_bcn, data_orbit);
-  endfunction
-
-  function void keep_recent(int data_bcn, longint data_orbit);
-    out_frame_t frame;
-    frame.cycle      = frame_cycle;
-    frame.data_bcn   = data_bcn;
-    frame.data_orbit = data_orbit;
-    for (int lane = 0; lane < NUM_OUT_LANES; lane++) begin
-      for (int word = 0; word < WORDS_PER_FRAME; word++)
-      frame.words[WORDS_PER_FRAME*lane+word] = words[lane][word];
-    end
     recent.push_back(frame);
     if (recent.size() > 1024) void'(recent.pop_front());
+    if (armed) check_sequence(frame.data_bcn, frame.data_orbit);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -28,6 +28,30 @@ package tb_pkg;
   // unlocked crossings
   localparam int PRELOCK_READS = 2;
 
+  // Receiver states as LANE_STATUS reads them
+  localparam int LANE_HUNT = 0;
+  localparam int LANE_VERIFY = 1;
+  localparam int LANE_LOCKED = 2;
+
+  // Lane statuses of a crossing, in the order of their precedence
+  localparam int STATUS_UNLOCKED = 2;
+  localparam int STATUS_ALIGN = 3;
+  localparam int STATUS_BCN = 4;
+  localparam int STATUS_MARKER = 5;
+  localparam int STATUS_CRC = 6;
+  localparam int STATUS_GOOD = 7;
+
+  // Frame outcomes of the frame-level lane receiver
+  typedef enum int {
+    OUTCOME_UNFRAMED,
+    OUTCOME_REJECTED,
+    OUTCOME_COUNTED,
+    OUTCOME_FELL,
+    OUTCOME_LOCKED,
+    OUTCOME_KEPT,
+    OUTCOME_DROPPED
+  } frame_outcome_t;
+
   typedef logic [WORDS_PER_FRAME-1:0][WORD_W-1:0] frame_t;
   typedef logic [NUM_OUT_LANES-1:0][WORD_W-1:0] out_word_t;
 
@@ -163,6 +187,7 @@ package tb_pkg;
   `include "tb_timing.svh"
   `include "tb_link_phy.svh"
   `include "tb_gt_sink.svh"
+  `include "tb_lane_receiver.svh"
   `include "tb_ro_sink.svh"
   `include "tb_apb_master.svh"
 

@@ -379,14 +379,6 @@ endtask
 // ----------------------------------------------------------------------------
 // Output frames against the testbench sums, and the count of each direction
 // ----------------------------------------------------------------------------
-function automatic logic [31:0] esums_slot(out_frame_t frame, int slot);
-  int lane;
-  int word;
-  lane = slot / OUT_SLOTS_PER_LANE;
-  word = (slot % OUT_SLOTS_PER_LANE) / 2 + 1;
-  return frame.words[WORDS_PER_FRAME*lane+word][32*(slot%2)+:32];
-endfunction
-
 function automatic void esums_check_frames(int first);
   int               found;
   logic      [31:0] sums_slot;
@@ -399,20 +391,14 @@ function automatic void esums_check_frames(int first);
   logic      [ 1:0] flags_want;
   out_frame_t       frame;
   for (int i = first; i < esums_sent.size(); i++) begin
-    found = -1;
-    foreach (gt.recent[k]) begin
-      if (gt.recent[k].data_bcn == esums_sent[i].data_bcn &&
-          gt.recent[k].data_orbit == esums_sent[i].data_orbit)
-        found = k;
-    end
-    if (found < 0) begin
+    found = gt.find_recent(esums_sent[i].data_bcn, esums_sent[i].data_orbit, frame);
+    if (found == 0) begin
       fail($sformatf("esums: no output frame for data BCN %0d orbit %0d (%s)",
                      esums_sent[i].data_bcn, esums_sent[i].data_orbit, esums_sent[i].name));
       continue;
     end
-    frame      = gt.recent[found];
-    sums_slot  = esums_slot(frame, ESUMS_EX_SLOT);
-    flags_slot = esums_slot(frame, ESUMS_FLAG_SLOT);
+    sums_slot  = gt.frame_slot(frame, ESUMS_EX_SLOT);
+    flags_slot = gt.frame_slot(frame, ESUMS_FLAG_SLOT);
     ex_seen    = sums_slot[15:0];
     ey_seen    = sums_slot[31:16];
     flags_seen = flags_slot[3:2];

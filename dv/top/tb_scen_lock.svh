@@ -78,7 +78,6 @@ endfunction
 // LOCK_GOOD frames and LOCK_DEADLINE more
 function automatic void lock_judge(out_frame_t frame);
   longint     crossing;
-  logic [63:0] mask_words;
   lane_mask_t mask;
   crossing = lock_frame_crossing(frame.data_bcn, frame.data_orbit);
   if (crossing < 0) begin
@@ -86,10 +85,7 @@ function automatic void lock_judge(out_frame_t frame);
                    frame.data_orbit));
     return;
   end
-  mask_words = {
-    frame.words[2*WORDS_PER_FRAME+5][31:0], frame.words[2*WORDS_PER_FRAME+4][63:32]
-  };
-  mask = mask_words[NUM_LANES-1:0];
+  mask = gt.failed_lanes(frame);
   lock_frames_judged++;
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     if (lock_fault[lane] < 0) continue;

@@ -340,25 +340,21 @@ endfunction
 
 // Failed-lane bit of every output frame of the episode, against one lock frame
 function automatic void lower_check_frames(int index, ref longint consistent[$]);
-  int          seq;
-  int          found;
-  bit          failed   [longint];
-  bit          agrees;
-  logic [63:0] mask_words;
-  longint      locks    [$];
+  int         seq;
+  int         found;
+  bit         failed   [longint];
+  bit         agrees;
+  out_frame_t frame;
+  lane_mask_t mask;
+  longint     locks    [$];
   locks = lower_locks[index];
   consistent.delete();
   for (longint n = lower_fault(index) - 2; n <= lower_last; n++) begin
     seq   = int'(n % SEQ_COUNT);
-    found = 0;
-    foreach (gt.recent[f]) begin
-      if (gt.recent[f].data_bcn == timing.hist_bcn[seq] &&
-          gt.recent[f].data_orbit == timing.hist_orbit[seq]) begin
-        mask_words = {gt.recent[f].words[2*WORDS_PER_FRAME+5][31:0],
-                      gt.recent[f].words[2*WORDS_PER_FRAME+4][63:32]};
-        failed[n]  = mask_words[lower_lane[index]];
-        found++;
-      end
+    found = gt.find_recent(timing.hist_bcn[seq], timing.hist_orbit[seq], frame);
+    if (found > 0) begin
+      mask      = gt.failed_lanes(frame);
+      failed[n] = mask[lower_lane[index]];
     end
     if (found != 1) fail($sformatf("%0d output frames for crossing %0d", found, n));
   end

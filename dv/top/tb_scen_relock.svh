@@ -19,16 +19,6 @@ localparam int COPY_LANE_OLD     = 5;
 localparam int COPY_FAULT_NEW    = 55;
 localparam int COPY_FAULT_EITHER = 49;
 localparam int COPY_FAULT_OLD    = 35;
-
-localparam int LANE_HUNT   = 0;
-localparam int LANE_VERIFY = 1;
-localparam int LANE_LOCKED = 2;
-
-localparam int STATUS_UNLOCKED = 2;
-localparam int STATUS_ALIGN    = 3;
-localparam int STATUS_BCN      = 4;
-localparam int STATUS_CRC      = 6;
-localparam int STATUS_GOOD     = 7;
 // verilog_format: on
 
 typedef struct {
@@ -54,11 +44,9 @@ bit relock_lost[longint];
 
 // Prediction from the receiver rules
 int relock_status[longint];
-longint relock_change_cycle[$];
-int relock_change_state[$];
+tb_lane_receiver relock_rx;
 longint relock_fail_crossing;
 int relock_fail_good;
-int relock_straddles;
 
 // What was seen
 relock_read_t relock_reads[$];
@@ -81,150 +69,42 @@ endfunction
 // ----------------------------------------------------------------------------
 // Receiver of the specification at frame level
 // ----------------------------------------------------------------------------
-// Every episode enters HUNT at a frame end or inside a gap, so the first frame
-// whose word 2 is framed in HUNT is the next candidate. A frame that straddles
-// the start of HUNT is counted in relock_straddles and fails the scenario.
 function automatic void relock_predict(int lock_bad, int bcn_limit);
-  int     state;
-  int     previous;
-  int     good;
-  int     bad_run;
-  int     bcn_run;
-  int     prelock;
-  longint kept      [$];
-  longint hunt_from;
-  longint drop_at;
-  longint from;
-  longint to;
-  longint frame_end;
-  longint word2;
-  int     status;
-  int     index;
+  frame_outcome_t outcome;
+  longint         from;
+  longint         to;
+  longint         start;
+  int             delivered;
 
   relock_status.delete();
-  relock_change_cycle.delete();
-  relock_change_state.delete();
+  relock_rx            = new();
   relock_fail_crossing = -1;
   relock_fail_good     = -1;
-  relock_straddles     = 0;
-  state                = LANE_LOCKED;
-  good                 = 0;
-  bad_run              = 0;
-  bcn_run              = 0;
-  prelock              = 0;
-  hunt_from            = -1;
-  drop_at              = -1;
   from                 = relock_cycle(relock_first - RELOCK_BEFORE);
   to                   = relock_cycle(relock_last) + relock_align;
-
   for (longint at = from; at <= to; at++) begin
 
     // Frame ends, seen by a read in the same cycle
     for (longint n = relock_first - RELOCK_BEFORE; n <= relock_last + 2; n++) begin
-      frame_end = relock_cycle(n) + relock_skew + WORDS_PER_FRAME - 1;
-      if (frame_end != at || relock_lost.exists(n)) continue;
-      previous = state;
-      case (state)
-        LANE_HUNT: begin
-          word2 = relock_cycle(n) + relock_skew + 2;
-          if (relock_cycle(n) + relock_skew < hunt_from && word2 >= hunt_from) relock_straddles++;
-          if (word2 < hunt_from) continue;
-          if (relock_bad.exists(n)) continue;
-          good = 1;
-          if (RELOCK_LOCK_GOOD <= 1) begin
-            state   = LANE_LOCKED;
-            prelock = PRELOCK_READS;
-            kept.push_back(n);
-          end else begin
-            state = LANE_VERIFY;
-          end
-        end
-        LANE_VERIFY: begin
-          if (relock_bad.exists(n)) begin
-            relock_fail_crossing = n;
-            relock_fail_good     = good;
-            state                = LANE_HUNT;
-            hunt_from            = at + 1;
-          end else begin
-            good++;
-            if (good >= RELOCK_LOCK_GOOD) begin
-              state   = LANE_LOCKED;
-              bad_run = 0;
-              bcn_run = 0;
-              prelock = PRELOCK_READS;
-              kept.push_back(n);
-            end
-          end
-        end
-        default: begin
-          kept.push_back(n);
-          if (kept.size() > 3) void'(kept.pop_front());
-          bad_run = relock_bad.exists(n) ? bad_run + 1 : 0;
-          if (bad_run >= lock_bad) begin
-            state     = LANE_HUNT;
-            hunt_from = at + 1;
-            bcn_run   = 0;
-            kept.delete();
-          end
-        end
-      endcase
-      if (state != previous) begin
-        relock_change_cycle.push_back(at);
-        relock_change_state.push_back(state);
+      start = relock_cycle(n) + relock_skew;
+      if (start + WORDS_PER_FRAME - 1 != at || relock_lost.exists(n)) continue;
+      outcome = relock_rx.frame(n, start, at, relock_bad.exists(n), RELOCK_LOCK_GOOD, lock_bad);
+      if (outcome == OUTCOME_FELL) begin
+        relock_fail_crossing = n;
+        relock_fail_good     = relock_rx.good;
       end
     end
 
     // Alignment read of the crossing whose horizon this is
-    for (longint n = relock_first - RELOCK_BEFORE; n <= relock_last; n++) begin
-      if (relock_cycle(n) + relock_align - 4 != at || n < relock_first - RELOCK_BEFORE + 3)
-        continue;
-      index = -1;
-      foreach (kept[i]) if (kept[i] == n) index = i;
-      if (state != LANE_LOCKED) begin
-        status  = STATUS_UNLOCKED;
-        bcn_run = 0;
-      end else if (index >= 0) begin
-        kept.delete(index);
-        status  = relock_bad.exists(n) ? STATUS_CRC : STATUS_GOOD;
-        bcn_run = 0;
-        prelock = 0;
-      end else if (prelock > 0) begin
-        status  = STATUS_UNLOCKED;
-        bcn_run = 0;
-        prelock--;
-      end else begin
-        frame_end = relock_cycle(n) + relock_skew + WORDS_PER_FRAME - 1;
-        status = (!relock_lost.exists(n) && frame_end > at && frame_end - 4 <= at) ? STATUS_ALIGN :
-            STATUS_BCN;
-        if (status == STATUS_BCN) begin
-          bcn_run++;
-          if (bcn_run >= bcn_limit) drop_at = relock_cycle(n) + relock_align - 3;
-        end else begin
-          bcn_run = 0;
-        end
-      end
-      relock_status[n] = status;
+    for (longint n = relock_first - RELOCK_BEFORE + 3; n <= relock_last; n++) begin
+      if (relock_cycle(n) + relock_align - 4 != at) continue;
+      delivered = relock_bad.exists(n) ? STATUS_CRC : STATUS_GOOD;
+      relock_status[n] = relock_rx.read(n, relock_cycle(n) + relock_skew, at, relock_lost.exists(n),
+                                        delivered, bcn_limit);
     end
 
-    // Crossing-number drop, after the word of c + ALIGN_LATENCY - 3
-    if (drop_at == at) begin
-      state     = LANE_HUNT;
-      hunt_from = at + 1;
-      bcn_run   = 0;
-      good      = 0;
-      kept.delete();
-      relock_change_cycle.push_back(at);
-      relock_change_state.push_back(state);
-    end
+    relock_rx.check_drop(at);
   end
-endfunction
-
-// State after the word presented in cycle at
-function automatic int relock_state_at(longint at);
-  int state;
-  state = LANE_LOCKED;
-  foreach (relock_change_cycle[i]) if (relock_change_cycle[i] <= at) state = relock_change_state[i];
-  return state;
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -430,7 +310,7 @@ endfunction
 function automatic void relock_check_plan();
   int verify_phases;
   int hunt_phases;
-  if (relock_straddles != 0) fail($sformatf("%0d frames straddle a drop", relock_straddles));
+  if (relock_rx.straddles != 0) fail($sformatf("%0d frames straddle a drop", relock_rx.straddles));
   if (relock_fail_crossing != relock_verify || relock_fail_good != relock_verify_frame) begin
     fail($sformatf(
          "lane %0d: verify failure predicted at crossing %0d with %0d good, planned %0d with %0d",
@@ -443,29 +323,29 @@ function automatic void relock_check_plan();
   end
   verify_phases = 0;
   hunt_phases   = 0;
-  foreach (relock_change_state[i]) begin
-    if (relock_change_state[i] == LANE_VERIFY) verify_phases++;
-    if (relock_change_state[i] == LANE_HUNT) hunt_phases++;
+  foreach (relock_rx.change_state[i]) begin
+    if (relock_rx.change_state[i] == LANE_VERIFY) verify_phases++;
+    if (relock_rx.change_state[i] == LANE_HUNT) hunt_phases++;
   end
-  if (verify_phases != 2 || hunt_phases != 2 || relock_change_state[$] != LANE_LOCKED) begin
+  if (verify_phases != 2 || hunt_phases != 2 || relock_rx.state != LANE_LOCKED) begin
     fail($sformatf(
          "lane %0d: predicted %0d HUNT and %0d VERIFY entries, ending in %s",
          relock_lane,
          hunt_phases,
          verify_phases,
          relock_state_name(
-             relock_change_state[$]
+             relock_rx.state
          )
          ));
   end
-  for (int i = 0; i < relock_change_cycle.size(); i++) begin
+  for (int i = 0; i < relock_rx.change_cycle.size(); i++) begin
     note($sformatf(
          "lane %0d: %s after the word of cycle %0d",
          relock_lane,
          relock_state_name(
-             relock_change_state[i]
+             relock_rx.change_state[i]
          ),
-         relock_change_cycle[i]
+         relock_rx.change_cycle[i]
          ));
   end
 endfunction
@@ -498,21 +378,18 @@ endfunction
 // decided RELOCK_SLACK cycles after word 0 left the aligner, and no read whose
 // last word came after PREADY.
 function automatic void relock_check_reads();
-  int pinned[int];
   int status;
   int low;
   int high;
-  bit allowed;
+  longint earliest;
   longint phase_start;
   longint phase_end;
   int found;
 
   foreach (relock_reads[i]) begin
     if (relock_reads[i].offset == LANE_STATUS_OFS) begin
-      allowed = 0;
-      for (longint at = relock_reads[i].setup - 1 - RELOCK_SLACK; at <= relock_reads[i].ready; at++)
-      if (relock_state_at(at) == int'(relock_reads[i].value)) allowed = 1;
-      if (!allowed) begin
+      earliest = relock_reads[i].setup - 1 - RELOCK_SLACK;
+      if (!relock_rx.held(earliest, relock_reads[i].ready, int'(relock_reads[i].value))) begin
         fail($sformatf(
              "lane %0d LANE_STATUS read in cycles %0d to %0d is %0d, expected %s to %s",
              relock_lane,
@@ -520,10 +397,10 @@ function automatic void relock_check_reads();
              relock_reads[i].ready,
              relock_reads[i].value,
              relock_state_name(
-                 relock_state_at(relock_reads[i].setup - 1 - RELOCK_SLACK)
+                 relock_rx.state_at(earliest)
              ),
              relock_state_name(
-                 relock_state_at(relock_reads[i].ready)
+                 relock_rx.state_at(relock_reads[i].ready)
              )
              ));
       end
@@ -547,9 +424,9 @@ function automatic void relock_check_reads();
   end
 
   // Every long HUNT or VERIFY span needs a read that falls wholly inside it
-  for (int i = 0; i + 1 < relock_change_cycle.size(); i++) begin
-    phase_start = relock_change_cycle[i];
-    phase_end   = relock_change_cycle[i+1];
+  for (int i = 0; i + 1 < relock_rx.change_cycle.size(); i++) begin
+    phase_start = relock_rx.change_cycle[i];
+    phase_end   = relock_rx.change_cycle[i+1];
     found       = 0;
     foreach (relock_reads[r]) begin
       if (relock_reads[r].offset == LANE_STATUS_OFS &&
@@ -561,7 +438,7 @@ function automatic void relock_check_reads();
          "lane %0d: %s from cycle %0d to %0d, %0d LANE_STATUS reads inside it",
          relock_lane,
          relock_state_name(
-             relock_change_state[i]
+             relock_rx.change_state[i]
          ),
          phase_start,
          phase_end,
@@ -572,7 +449,7 @@ function automatic void relock_check_reads();
            "lane %0d: no LANE_STATUS read inside the %s span of cycles %0d to %0d",
            relock_lane,
            relock_state_name(
-               relock_change_state[i]
+               relock_rx.change_state[i]
            ),
            phase_start,
            phase_end
@@ -583,29 +460,21 @@ endfunction
 
 // Failed-lane bit of every output frame of the episode
 function automatic void relock_check_frames();
-  int                index;
-  int                found;
-  bit                failed;
-  lane_mask_t        mask;
-  logic       [63:0] mask_words;
+  int         index;
+  int         found;
+  bit         failed;
+  out_frame_t frame;
+  lane_mask_t mask;
   foreach (relock_status[n]) begin
     index = int'(n % SEQ_COUNT);
-    found = 0;
-    foreach (gt.recent[f]) begin
-      if (gt.recent[f].data_bcn == timing.hist_bcn[index] &&
-          gt.recent[f].data_orbit == timing.hist_orbit[index]) begin
-        mask_words = {
-          gt.recent[f].words[2*WORDS_PER_FRAME+5][31:0],
-          gt.recent[f].words[2*WORDS_PER_FRAME+4][63:32]
-        };
-        mask = mask_words[NUM_LANES-1:0];
-        failed = mask[relock_lane];
-        found++;
-      end
-    end
+    found = gt.find_recent(timing.hist_bcn[index], timing.hist_orbit[index], frame);
     if (found != 1) begin
       fail($sformatf("%0d output frames for crossing %0d", found, n));
-    end else if (failed != (relock_status[n] != STATUS_GOOD)) begin
+      continue;
+    end
+    mask   = gt.failed_lanes(frame);
+    failed = mask[relock_lane];
+    if (failed != (relock_status[n] != STATUS_GOOD)) begin
       fail($sformatf(
            "lane %0d %s in the frame of crossing %0d, status %0d expected",
            relock_lane,

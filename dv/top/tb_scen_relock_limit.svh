@@ -14,8 +14,6 @@ localparam int EPISODE_NUM_SKEWS   = 17;
 localparam int EPISODE_COUNT       = 2;
 localparam int EPISODE_MAX_LIMIT   = 2;
 
-localparam int STATUS_MARKER = 5;
-
 localparam int FAULT_CRC    = 0;
 localparam int FAULT_LOSS   = 1;
 localparam int FAULT_MARKER = 2;
@@ -52,16 +50,8 @@ int     episode_skew_new  [NUM_LANES];
 
 // Prediction, statuses keyed by crossing * 64 + lane
 int     episode_status    [longint];
-longint episode_drop_cycle[NUM_LANES];
-longint episode_hunt_end  [NUM_LANES];
-longint episode_lock_frame[NUM_LANES];
-int     episode_drops     [NUM_LANES];
-int     episode_locks     [NUM_LANES];
-int     episode_prelock   [NUM_LANES];
-int     episode_final     [NUM_LANES];
+tb_lane_receiver episode_rx[NUM_LANES];
 int     episode_plan_faults;
-longint episode_change_cycle[$];
-int     episode_change_state[$];
 longint episode_expected  [NUM_LANES][NUM_COUNTERS];
 
 // What was seen and covered
@@ -135,155 +125,43 @@ endfunction
 // ----------------------------------------------------------------------------
 // Receiver of the specification at frame level
 // ----------------------------------------------------------------------------
-// Each lane is LOCKED on clean frames before the fault, and every plan starts
-// HUNT at a frame end or in a gap, so the first frame whose word 2 is framed in
-// HUNT is the candidate. A frame that straddles the start of HUNT, or a bad
-// frame outside LOCKED, counts as a plan fault.
+// Each lane is LOCKED on clean frames before the fault. A frame that straddles
+// the start of HUNT, or a bad frame outside LOCKED, counts as a plan fault.
 function automatic void episode_predict(int lane);
-  int     state;
-  int     previous;
-  int     good;
-  int     bad_run;
-  int     bcn_run;
-  int     prelock;
-  longint kept      [$];
-  longint hunt_from;
-  longint drop_at;
-  longint start;
-  longint low;
-  longint high;
-  int     status;
-  int     index;
+  tb_lane_receiver rx;
+  frame_outcome_t  outcome;
+  longint          low;
+  longint          high;
+  longint          start;
+  int              delivered;
 
-  state                    = LANE_LOCKED;
-  good                     = 0;
-  bad_run                  = 0;
-  bcn_run                  = 0;
-  prelock                  = 0;
-  hunt_from                = -1;
-  drop_at                  = -1;
-  episode_drop_cycle[lane] = -1;
-  episode_hunt_end[lane]   = -1;
-  episode_lock_frame[lane] = -1;
-  episode_drops[lane]      = 0;
-  episode_locks[lane]      = 0;
-  episode_prelock[lane]    = 0;
-  low                      = episode_first - EPISODE_BEFORE;
-  high                     = episode_last;
-
+  rx               = new();
+  episode_rx[lane] = rx;
+  low              = episode_first - EPISODE_BEFORE;
+  high             = episode_last;
   for (longint at = episode_cycle(low); at <= episode_cycle(high) + episode_align; at++) begin
-    previous = state;
 
     // Frame ends, seen by a read in the same cycle
     for (longint n = low; n <= high + 2; n++) begin
       start = episode_frame_start(lane, n);
       if (start + WORDS_PER_FRAME - 1 != at || episode_lost(lane, n)) continue;
-      case (state)
-        LANE_HUNT: begin
-          if (start < hunt_from && start + 2 >= hunt_from) episode_plan_faults++;
-          if (start + 2 < hunt_from) continue;
-          if (episode_bad(lane, n)) begin
-            episode_plan_faults++;
-            continue;
-          end
-          episode_hunt_end[lane] = at;
-          good = 1;
-          state = LANE_VERIFY;
-        end
-        LANE_VERIFY: begin
-          if (episode_bad(lane, n)) episode_plan_faults++;
-          else good++;
-        end
-        default: begin
-          kept.push_back(n);
-          if (kept.size() > 3) void'(kept.pop_front());
-          bad_run = episode_bad(lane, n) ? bad_run + 1 : 0;
-          if (bad_run >= episode_lock_bad) begin
-            state                    = LANE_HUNT;
-            hunt_from                = at + 1;
-            bcn_run                  = 0;
-            episode_drop_cycle[lane] = at;
-            kept.delete();
-          end
-        end
-      endcase
-
-      // Lock on the LOCK_GOOD-th good frame, the HUNT candidate included
-      if (state == LANE_VERIFY && good >= episode_lock_good) begin
-        state   = LANE_LOCKED;
-        bad_run = 0;
-        bcn_run = 0;
-        prelock = PRELOCK_READS;
-        kept.delete();
-        kept.push_back(n);
-        episode_lock_frame[lane] = n;
-        episode_locks[lane]++;
-      end
+      outcome = rx.frame(n, start, at, episode_bad(lane, n), episode_lock_good, episode_lock_bad);
+      if (outcome inside {OUTCOME_REJECTED, OUTCOME_FELL}) episode_plan_faults++;
     end
 
     // Alignment read of the crossing whose horizon this is
     for (longint n = low + EPISODE_WARMUP; n <= high; n++) begin
       if (episode_cycle(n) + episode_align - 4 != at) continue;
-      index = -1;
-      foreach (kept[i]) if (kept[i] == n) index = i;
-      if (state != LANE_LOCKED) begin
-        status  = STATUS_UNLOCKED;
-        bcn_run = 0;
-      end else if (index >= 0) begin
-        kept.delete(index);
-        status = STATUS_GOOD;
-        if (episode_bad(lane, n))
-          status = (episode_kind[lane] == FAULT_MARKER) ? STATUS_MARKER : STATUS_CRC;
-        bcn_run = 0;
-        prelock = 0;
-      end else if (prelock > 0) begin
-        status  = STATUS_UNLOCKED;
-        bcn_run = 0;
-        prelock--;
-        episode_prelock[lane]++;
-      end else begin
-        start  = episode_frame_start(lane, n);
-        status = STATUS_BCN;
-        if (!episode_lost(lane, n) && start + WORDS_PER_FRAME - 1 > at && start + 4 <= at)
-          status = STATUS_ALIGN;
-        if (status == STATUS_BCN) begin
-          bcn_run++;
-          if (bcn_run >= episode_limit) drop_at = episode_cycle(n) + episode_align - 3;
-        end else begin
-          bcn_run = 0;
-        end
-      end
-      episode_status[episode_key(n, lane)] = status;
+      delivered = STATUS_GOOD;
+      if (episode_bad(lane, n))
+        delivered = (episode_kind[lane] == FAULT_MARKER) ? STATUS_MARKER : STATUS_CRC;
+      episode_status[episode_key(n, lane)] = rx.read(
+          n, episode_frame_start(lane, n), at, episode_lost(lane, n), delivered, episode_limit);
     end
 
-    // Crossing-number drop, after the word of c + ALIGN_LATENCY - 3
-    if (drop_at == at) begin
-      state                    = LANE_HUNT;
-      hunt_from                = at + 1;
-      bcn_run                  = 0;
-      good                     = 0;
-      episode_drop_cycle[lane] = at;
-      kept.delete();
-    end
-
-    if (state != previous) begin
-      if (state == LANE_HUNT) episode_drops[lane]++;
-      if (lane == episode_watch) begin
-        episode_change_cycle.push_back(at);
-        episode_change_state.push_back(state);
-      end
-    end
+    rx.check_drop(at);
   end
-  episode_final[lane] = state;
-endfunction
-
-// State of the watched lane after the word presented in cycle at
-function automatic int episode_state_at(longint at);
-  int state;
-  state = LANE_LOCKED;
-  foreach (episode_change_cycle[i])
-  if (episode_change_cycle[i] <= at) state = episode_change_state[i];
-  return state;
+  episode_plan_faults += rx.straddles;
 endfunction
 
 // Every lane must drop once, relock on the LOCK_GOOD-th frame after its fault
@@ -293,24 +171,25 @@ function automatic void episode_check_plan();
     fail($sformatf(
          "%0d frames of the plan straddle a drop or are bad outside LOCKED", episode_plan_faults));
   for (int lane = 0; lane < NUM_LANES; lane++) begin
-    if (episode_drops[lane] != 1 || episode_locks[lane] != 1 || episode_final[lane] != LANE_LOCKED)
+    if (episode_rx[lane].drops != 1 || episode_rx[lane].locks != 1 ||
+        episode_rx[lane].state != LANE_LOCKED)
       fail($sformatf(
            "lane %0d: plan gives %0d drops and %0d locks, ending in %s",
            lane,
-           episode_drops[lane],
-           episode_locks[lane],
+           episode_rx[lane].drops,
+           episode_rx[lane].locks,
            relock_state_name(
-               episode_final[lane]
+               episode_rx[lane].state
            )
            ));
-    if (episode_lock_frame[lane] != episode_first + episode_length[lane] + episode_lock_good - 1)
+    if (episode_rx[lane].lock_frame != episode_first + episode_length[lane] + episode_lock_good - 1)
       fail($sformatf(
            "lane %0d: plan locks on crossing %0d, fault ends at %0d",
            lane,
-           episode_lock_frame[lane],
+           episode_rx[lane].lock_frame,
            episode_first + episode_length[lane] - 1
            ));
-    for (longint n = episode_lock_frame[lane]; n <= episode_last; n++) begin
+    for (longint n = episode_rx[lane].lock_frame; n <= episode_last; n++) begin
       if (episode_status[episode_key(n, lane)] != STATUS_GOOD)
         fail($sformatf(
              "lane %0d: plan has status %0d in crossing %0d after its lock frame",
@@ -354,17 +233,16 @@ endtask
 // cycles before its setup phase to its PREADY cycle, and one read must fall
 // wholly inside the HUNT span of the watched lane
 function automatic void episode_check_reads();
-  bit     allowed;
-  int     hunt_reads;
-  longint hunt_start;
-  longint hunt_end;
+  tb_lane_receiver rx;
+  longint          earliest;
+  int              hunt_reads;
+  longint          hunt_start;
+  longint          hunt_end;
+  if (episode_watch < 0) return;
+  rx = episode_rx[episode_watch];
   foreach (episode_reads[i]) begin
-    allowed = 0;
-    for (
-        longint at = episode_reads[i].setup - 1 - EPISODE_SLACK; at <= episode_reads[i].ready; at++
-    )
-    if (episode_state_at(at) == int'(episode_reads[i].value)) allowed = 1;
-    if (!allowed)
+    earliest = episode_reads[i].setup - 1 - EPISODE_SLACK;
+    if (!rx.held(earliest, episode_reads[i].ready, int'(episode_reads[i].value)))
       fail($sformatf(
            "lane %0d LANE_STATUS read in cycles %0d to %0d is %0d, expected %s to %s",
            episode_watch,
@@ -372,16 +250,16 @@ function automatic void episode_check_reads();
            episode_reads[i].ready,
            episode_reads[i].value,
            relock_state_name(
-               episode_state_at(episode_reads[i].setup - 1 - EPISODE_SLACK)
+               rx.state_at(earliest)
            ),
            relock_state_name(
-               episode_state_at(episode_reads[i].ready)
+               rx.state_at(episode_reads[i].ready)
            )
            ));
   end
 
-  hunt_start = episode_drop_cycle[episode_watch];
-  hunt_end   = episode_hunt_end[episode_watch];
+  hunt_start = rx.drop_cycle;
+  hunt_end   = rx.hunt_end;
   hunt_reads = 0;
   foreach (episode_reads[i]) begin
     if (episode_reads[i].setup - 1 - EPISODE_SLACK >= hunt_start && episode_reads[i].ready < hunt_end)
@@ -407,32 +285,22 @@ endfunction
 
 // Failed-lane bit of every lane in every output frame of the episode
 function automatic void episode_check_frames();
-  int                index;
-  int                found;
-  lane_mask_t        mask;
-  logic       [63:0] mask_words;
+  int         index;
+  int         found;
+  out_frame_t frame;
+  lane_mask_t mask;
   for (longint n = episode_first - 2; n <= episode_last; n++) begin
     index = int'(n % SEQ_COUNT);
     if (timing.hist_crossing[index] != n) begin
       fail($sformatf("no label for crossing %0d", n));
       continue;
     end
-    found = 0;
-    foreach (gt.recent[f]) begin
-      if (gt.recent[f].data_bcn == timing.hist_bcn[index] &&
-          gt.recent[f].data_orbit == timing.hist_orbit[index]) begin
-        mask_words = {
-          gt.recent[f].words[2*WORDS_PER_FRAME+5][31:0],
-          gt.recent[f].words[2*WORDS_PER_FRAME+4][63:32]
-        };
-        mask = mask_words[NUM_LANES-1:0];
-        found++;
-      end
-    end
+    found = gt.find_recent(timing.hist_bcn[index], timing.hist_orbit[index], frame);
     if (found != 1) begin
       fail($sformatf("%0d output frames for crossing %0d", found, n));
       continue;
     end
+    mask = gt.failed_lanes(frame);
     episode_frames_checked++;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (mask[lane] != (episode_status[episode_key(n, lane)] != STATUS_GOOD))
@@ -527,8 +395,6 @@ task automatic episode_run(int step, int number, int align_index);
 
   // Prediction and plan
   episode_status.delete();
-  episode_change_cycle.delete();
-  episode_change_state.delete();
   episode_plan_faults = 0;
   for (int lane = 0; lane < NUM_LANES; lane++) begin
     episode_predict(lane);
@@ -542,11 +408,11 @@ task automatic episode_run(int step, int number, int align_index);
          episode_first,
          episode_skew_old[lane],
          episode_skew_new[lane],
-         episode_lock_frame[lane],
-         episode_prelock[lane]
+         episode_rx[lane].lock_frame,
+         episode_rx[lane].prelock_reads
          ));
-    if (episode_prelock[lane] <= PRELOCK_READS)
-      episode_prelock_seen[episode_limit-1][episode_prelock[lane]]++;
+    if (episode_rx[lane].prelock_reads <= PRELOCK_READS)
+      episode_prelock_seen[episode_limit-1][episode_rx[lane].prelock_reads]++;
   end
   if (episode_watch < 0) fail("episode without a lost lane to watch");
   episode_check_plan();
