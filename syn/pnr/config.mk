@@ -42,8 +42,9 @@ DBK_PARAMS_dbk_tau_cut      = $(DBK_TAU_LAYER)
 # The readout with 28-word records holds 21 macros, and a whole layout of it
 # would take a die about a third larger than the 15-macro block, whose router
 # peaked at 14.8 GB. Its two RAMs are therefore laid out as blocks of their own,
-# with the parameters of their instances in dbk_readout.
-DBK_TOP_dbk_readout_buffer    = dbk_ram_sp
+# with the parameters of their instances in dbk_readout. The latency buffer
+# takes its request through the falling-edge stage of dbk_ram_sp_staged.
+DBK_TOP_dbk_readout_buffer    = dbk_ram_sp_staged
 DBK_TOP_dbk_readout_derand    = dbk_ram_sp
 DBK_PARAMS_dbk_readout_buffer = DEPTH 512 WIDTH 1792
 DBK_PARAMS_dbk_readout_derand = DEPTH 48 WIDTH 1792
@@ -95,8 +96,9 @@ export MACRO_PLACE_HALO = 2 2
 # The RTL macro placer did not finish the 15 macros of the earlier readout in
 # 14 minutes on a loaded machine, so the readout RAMs are placed in fixed
 # stacks instead. The single register file of dbk_lane_rx is placed the same
-# way to save the run.
-DBK_MACRO_TCL_dbk_readout_buffer = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
+# way to save the run. The two banks of each latency-buffer column share one
+# stack, because each request register drives the same pin of both.
+DBK_MACRO_TCL_dbk_readout_buffer = $(DBK_REPO)/syn/pnr/macro_columns.tcl
 DBK_MACRO_TCL_dbk_readout_derand = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
 DBK_MACRO_TCL_dbk_lane_rx        = $(DBK_REPO)/syn/pnr/macro_stacks.tcl
 
@@ -163,9 +165,11 @@ DBK_HOLD_MARGIN_dbk_lane_rx = 20
 # 2.0 ps short of hold at BC after routing, where repair had left it at zero.
 DBK_HOLD_MARGIN_dbk_tower_cal_bank = 10
 
-# The latency buffer and derandomizer macros take their write data from the
-# record ports through hold buffers alone. After routing, the longer clock wires
-# to the macros took 18.5 ps from the hold slack that repair had left at zero.
+# The derandomizer macros take their write data from the record ports through
+# hold buffers alone. After routing, the longer clock wires to the macros took
+# 18.5 ps from the hold slack that repair had left at zero (whole readout,
+# commit 0b23698). The latency buffer keeps the same margin on its read-data
+# ports, which its macros drive through the bank select.
 DBK_HOLD_MARGIN_dbk_readout_buffer = 40
 DBK_HOLD_MARGIN_dbk_readout_derand = 40
 
@@ -259,13 +263,12 @@ endif
 # ----------------------------------------------------------------------------
 # Clock tree
 # ----------------------------------------------------------------------------
-# The port delays of the latency buffer are taken from the clock pin of its bank
-# select flop, its only register. Clock tree synthesis gives macros and
-# registers trees of their own unless insertion delay is turned off, and in its
-# own tree that flop is clocked far ahead of the macro clock pins, so every port
-# into a macro failed hold by the difference. One tree over all 15 sinks keeps
-# the reference with the macros, as the derandomizer has it, whose reference is
-# a macro clock pin.
+# The latency buffer is clocked by one tree over its macros and the registers
+# of its request stage, with insertion delay off. In a trial with a rising-edge
+# request register, which was not kept, the paths into the macros missed hold
+# by up to 210 ps with the default trees of their own and by 11 ps with one
+# tree, before repair. The falling-edge stage leaves half a cycle for both hold
+# and setup into the macros, and the smaller skew is kept for setup.
 DBK_CTS_ARGS_dbk_readout_buffer = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 
 ifneq ($(DBK_CTS_ARGS_$(DBK_BLOCK)),)
