@@ -26,6 +26,7 @@ INSTANCES = {
     "dbk_tau_tile":   "dbk_top.u_tau",
     "dbk_tau_cut":    "dbk_top.u_tau",
     "dbk_readout_buffer": "dbk_top.u_readout.u_latency_buffer",
+    "dbk_readout_copy":   "dbk_top.u_readout.u_copy",
     "dbk_readout_derand": "dbk_top.u_readout.u_derandomizer",
 }
 

@@ -5,9 +5,7 @@
 module dbk_readout_chk
   import dbk_pkg::*;
   import dbk_readout_pkg::*;
-#(
-    parameter int LB_ADDR_W = $clog2(LATENCY_ROWS)
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -213,8 +211,9 @@ module dbk_readout_chk
       + DERAND_ADDR_W'(read_row_q);
   assign read_slot_end = (read_row_q + 1'b1 == slot_rows_q[read_slot_q]);
 
-  // The stored crossing follows the macro port, so that a write lost or
-  // misplaced on its way into the buffer leaves the row stale
+  // The stored crossing follows the RAM port behind the falling-edge stage of
+  // the buffer, so that a write lost or misplaced on its way into the buffer
+  // leaves the row stale. The stage passes each request within its cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_crossing_q <= '0;
@@ -306,9 +305,7 @@ module dbk_readout_chk
 
 endmodule
 
-bind dbk_readout dbk_readout_chk #(
-    .LB_ADDR_W(LB_ADDR_W)
-) u_readout_chk (
+bind dbk_readout dbk_readout_chk u_readout_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .rec_valid_i  (rec_valid_i),
@@ -317,7 +314,7 @@ bind dbk_readout dbk_readout_chk #(
     .acc_seq_i    (acc_seq_i),
     .acc_event_i  (acc_event_i),
     .ro_event_i   (ro_tdata_o[dbk_readout_pkg::HDR0_EVENT_LSB+:EVENT_W]),
-    .ro_lost_i    (ro_tdata_o[dbk_readout_pkg::HDR0_LOST_LSB+:LOST_W]),
+    .ro_lost_i    (ro_tdata_o[dbk_readout_pkg::HDR0_LOST_LSB+:dbk_readout_pkg::LOST_W]),
     .ro_pre_i     (ro_tdata_o[dbk_readout_pkg::HDR0_PRE_LSB+:WINDOW_W]),
     .ro_post_i    (ro_tdata_o[dbk_readout_pkg::HDR0_POST_LSB+:WINDOW_W]),
     .ro_tvalid_i  (ro_tvalid_o),
@@ -327,16 +324,16 @@ bind dbk_readout dbk_readout_chk #(
     .l1_latency_i (l1_latency),
     .pre_i        (pre),
     .post_i       (post),
-    .take_i       (take),
-    .free_i       (free_q),
-    .lb_en_i      (u_latency_buffer.en_i),
-    .lb_we_i      (u_latency_buffer.we_i),
-    .lb_addr_i    (u_latency_buffer.addr_i),
-    .lb_seq_i     (lb_rdata[REC_SEQ_LSB+:SEQ_W]),
-    .copy_valid_i (copy_valid_q),
-    .copy_header_i(copy_header_q),
-    .copy_last_i  (copy_last_q),
-    .copy_addr_i  (copy_addr_q),
+    .take_i       (u_copy.take),
+    .free_i       (u_copy.free_q),
+    .lb_en_i      (u_latency_buffer.u_ram.en_i),
+    .lb_we_i      (u_latency_buffer.u_ram.we_i),
+    .lb_addr_i    (u_latency_buffer.u_ram.addr_i),
+    .lb_seq_i     (lb_rdata[dbk_pkg::REC_SEQ_LSB+:SEQ_W]),
+    .copy_valid_i (u_copy.copy_valid_q),
+    .copy_header_i(u_copy.copy_header_q),
+    .copy_last_i  (u_copy.copy_last_q),
+    .copy_addr_i  (u_copy.copy_addr_q),
     .ser_grant_i  (ser_grant),
     .ser_addr_i   (ser_addr)
 );

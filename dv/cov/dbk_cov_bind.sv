@@ -27,9 +27,9 @@ bind dbk_top dbk_cov_data u_cov_data (
     .et_clamp_i      (u_esums.et_clamp),
     .sums_valid_i    (sums_valid),
     .sums_i          (sums),
-    .lb_read_i       (u_readout.lb_read),
-    .lb_row_i        (u_readout.job_row_q),
-    .lb_left_i       (3'(u_readout.job_left_q)),
+    .lb_read_i       (u_readout.u_copy.lb_read),
+    .lb_row_i        (u_readout.u_copy.job_row_q),
+    .lb_left_i       (3'(u_readout.u_copy.job_left_q)),
     .drop_i          (u_readout.drop),
     .busy_i          (busy_o)
 );

@@ -31,6 +31,7 @@ module fv_readout
   localparam int IDLE_LIMIT = 12;
   localparam int BUSY_LEVEL = DERAND_SLOTS - BUSY_FREE_SLOTS;
   localparam int SINCE_W = 4;
+  localparam int COPY_CYCLES = 5;
 
   // ==========================================================================
   // Reset
@@ -239,10 +240,17 @@ module fv_readout
 
       // An accept is taken whenever a slot is free and the last accept taken
       // is at least a crossing back, and a copy never runs when one is taken
-      assert (u_dut.take == take);
+      assert (u_dut.u_copy.take == take);
       if (take) begin
-        assert (!u_dut.job_active_q);
+        assert (!u_dut.u_copy.job_active_q);
       end
+
+      // A copy ends within COPY_CYCLES of its accept, even when a record
+      // write delays one of its reads
+      if (u_dut.u_copy.job_active_q) begin
+        assert (acc_since_q <= SINCE_W'(COPY_CYCLES));
+      end
+      cover (u_dut.u_copy.job_active_q && (acc_since_q == SINCE_W'(COPY_CYCLES)));
 
       // Busy exactly when fewer than four slots are free
       assert (busy == (held_slots_q > DERAND_CNT_W'(BUSY_LEVEL)));
@@ -305,20 +313,20 @@ module fv_readout
     if (rst_n) begin
       assert (held_slots_q <= DERAND_CNT_W'(DERAND_SLOTS));
       assert (held_slots_q == waiting_q + DERAND_CNT_W'(in_event_q));
-      assert (u_dut.free_q == DERAND_CNT_W'(DERAND_SLOTS) - held_slots_q);
-      assert (u_dut.alloc_q == queue_wr + DERAND_IDX_W'(u_dut.job_active_q));
+      assert (u_dut.u_copy.free_q == DERAND_CNT_W'(DERAND_SLOTS) - held_slots_q);
+      assert (u_dut.u_copy.alloc_q == queue_wr + DERAND_IDX_W'(u_dut.u_copy.job_active_q));
       assert (queue_wr == queue_rd + DERAND_IDX_W'(queue_count));
       assert (u_dut.u_ser.head_slot_q == queue_rd);
-      assert (u_dut.lost_q == lost_q);
+      assert (u_dut.u_copy.lost_q == lost_q);
       assert ((in_ord_q - out_ord_q) == ORD_W'(waiting_q));
       assert (in_event_q == (u_dut.u_ser.open_q && !out_pending));
       assert (queue_count <= DERAND_CNT_W'(DERAND_SLOTS));
       assert (u_dut.u_ser.in_flight_q == 2'(u_dut.u_ser.open_q) + 2'(u_dut.u_ser.header_valid_q));
       assert (held_slots_q == queue_count + DERAND_CNT_W'(u_dut.u_ser.in_flight_q)
-              + DERAND_CNT_W'(u_dut.job_active_q));
+              + DERAND_CNT_W'(u_dut.u_copy.job_active_q));
 
       assert (waiting_q == DERAND_CNT_W'(out_pending) + DERAND_CNT_W'(u_dut.u_ser.header_valid_q)
-              + queue_count + DERAND_CNT_W'(u_dut.job_active_q));
+              + queue_count + DERAND_CNT_W'(u_dut.u_copy.job_active_q));
 
       // Output register
       if (ro_tvalid) begin
@@ -367,11 +375,12 @@ module fv_readout
           + REC_IDX_W'(u_dut.u_ser.header_q.post);
       header_issued = u_dut.u_ser.load_active_q ? u_dut.u_ser.load_index_q : header_pre_post + 1'b1;
       remaining = u_dut.u_ser.word_last_q - u_dut.u_ser.word_q;
-      blocked = u_dut.copy_valid_q ? REC_WORD_W'(1) + REC_WORD_W'(u_dut.job_left_q) : '0;
+      blocked = u_dut.u_copy.copy_valid_q ? REC_WORD_W'(1) + REC_WORD_W'(u_dut.u_copy.job_left_q)
+          : '0;
       pending = u_dut.u_ser.load_active_q && !u_dut.u_ser.rd_wait_q && !u_dut.u_ser.next_valid_q;
       assert (copied_q == queue_count + DERAND_CNT_W'(u_dut.u_ser.in_flight_q));
-      if (u_dut.copy_valid_q) begin
-        assert (u_dut.job_active_q);
+      if (u_dut.u_copy.copy_valid_q) begin
+        assert (u_dut.u_copy.job_active_q);
       end
       if (u_dut.u_ser.load_active_q && !u_dut.u_ser.header_valid_q) begin
         assert (u_dut.u_ser.open_q && !u_dut.u_ser.final_q);
@@ -390,11 +399,11 @@ module fv_readout
         assert (remaining >= blocked);
       end
       if (u_dut.u_ser.header_valid_q && (header_issued == '0) && !u_dut.u_ser.open_q) begin
-        assert (!u_dut.copy_valid_q);
+        assert (!u_dut.u_copy.copy_valid_q);
       end
       if (!u_dut.u_ser.header_valid_q && !u_dut.u_ser.load_active_q && (queue_count != '0)
           && (!u_dut.u_ser.open_q || u_dut.u_ser.final_q)) begin
-        assert (!u_dut.job_active_q);
+        assert (!u_dut.u_copy.job_active_q);
       end
 
       // Records of the waiting header's event already read, at most one
@@ -443,39 +452,41 @@ module fv_readout
               + {1'b0, u_dut.u_regs.window_active_q[2*WINDOW_W-1:WINDOW_W]} <= 3'd2);
       assert ({1'b0, u_dut.u_regs.window_shadow_q[WINDOW_W-1:0]}
               + {1'b0, u_dut.u_regs.window_shadow_q[2*WINDOW_W-1:WINDOW_W]} <= 3'd2);
-      assert ({1'b0, u_dut.job_pre_q} + {1'b0, u_dut.job_post_q} <= 3'd2 || !u_dut.job_active_q);
+      assert ({1'b0, u_dut.u_copy.job_pre_q} + {1'b0, u_dut.u_copy.job_post_q} <= 3'd2
+              || !u_dut.u_copy.job_active_q);
       for (int entry = 0; entry < DERAND_SLOTS; entry++) begin
         if (DERAND_IDX_W'(DERAND_IDX_W'(entry) - queue_rd) < queue_count
             || queue_count == DERAND_CNT_W'(DERAND_SLOTS)) begin
           assert ({1'b0, queue_entry[entry].pre} + {1'b0, queue_entry[entry].post} <= 3'd2);
         end
       end
-      if (u_dut.job_active_q) begin
-        assert (u_dut.job_left_q + u_dut.job_index_q
-                == REC_IDX_W'(u_dut.job_pre_q) + REC_IDX_W'(u_dut.job_post_q) + 1'b1);
+      if (u_dut.u_copy.job_active_q) begin
+        assert (u_dut.u_copy.job_left_q + u_dut.u_copy.job_index_q
+                == REC_IDX_W'(u_dut.u_copy.job_pre_q) + REC_IDX_W'(u_dut.u_copy.job_post_q)
+                + 1'b1);
       end
       if (u_dut.u_ser.header_valid_q) begin
         assert ({1'b0, u_dut.u_ser.header_q.pre} + {1'b0, u_dut.u_ser.header_q.post} <= 3'd2);
       end
 
       // Copy job
-      assert (u_dut.job_left_q <= REC_IDX_W'(MAX_WINDOW));
-      if (!u_dut.job_active_q) begin
-        assert (u_dut.job_left_q == '0);
-        assert (!u_dut.copy_valid_q);
+      assert (u_dut.u_copy.job_left_q <= REC_IDX_W'(MAX_WINDOW));
+      if (!u_dut.u_copy.job_active_q) begin
+        assert (u_dut.u_copy.job_left_q == '0);
+        assert (!u_dut.u_copy.copy_valid_q);
       end
-      if (u_dut.job_active_q && (u_dut.job_left_q == '0)) begin
-        assert (u_dut.copy_valid_q && u_dut.copy_last_q);
+      if (u_dut.u_copy.job_active_q && (u_dut.u_copy.job_left_q == '0)) begin
+        assert (u_dut.u_copy.copy_valid_q && u_dut.u_copy.copy_last_q);
       end
-      if (u_dut.copy_valid_q && u_dut.copy_last_q) begin
-        assert (u_dut.job_left_q == '0);
+      if (u_dut.u_copy.copy_valid_q && u_dut.u_copy.copy_last_q) begin
+        assert (u_dut.u_copy.job_left_q == '0);
       end
       assert (acc_since_q >= SINCE_W'(1) && acc_since_q <= SINCE_W'(CROSSING_CYCLES));
       assert (rec_since_q >= SINCE_W'(1) && rec_since_q <= SINCE_W'(CROSSING_CYCLES));
-      assert (u_dut.spacing_q == (spaced ? '0 : PHASE_W'(CROSSING_CYCLES) - acc_since_q));
+      assert (u_dut.u_copy.spacing_q == (spaced ? '0 : PHASE_W'(CROSSING_CYCLES) - acc_since_q));
 
-      if (u_dut.job_active_q) begin
-        assert (u_dut.job_slot_q == queue_wr);
+      if (u_dut.u_copy.job_active_q) begin
+        assert (u_dut.u_copy.job_slot_q == queue_wr);
       end
       if (tracked_q) begin
         assert (tracked_age < ORD_W'(waiting_q));
@@ -485,9 +496,9 @@ module fv_readout
         end else if (u_dut.u_ser.header_valid_q && (tracked_age == ORD_W'(out_pending))) begin
           assert (u_dut.u_ser.header_q.event_num == tracked_event_q);
           assert (u_dut.u_ser.header_q.lost == tracked_lost_q);
-        end else if (u_dut.job_active_q && (tracked_age == ORD_W'(waiting_q - 1'b1))) begin
-          assert (u_dut.job_event_q == tracked_event_q);
-          assert (u_dut.job_lost_q == tracked_lost_q);
+        end else if (u_dut.u_copy.job_active_q && (tracked_age == ORD_W'(waiting_q - 1'b1))) begin
+          assert (u_dut.u_copy.job_event_q == tracked_event_q);
+          assert (u_dut.u_copy.job_lost_q == tracked_lost_q);
         end else begin
           assert (queue_entry[tracked_slot].event_num == tracked_event_q);
           assert (queue_entry[tracked_slot].lost == tracked_lost_q);

@@ -19,6 +19,8 @@ package dbk_readout_pkg;
   localparam int REC_IDX_W       = $clog2(MAX_WINDOW + 1);
   localparam int REC_WORD_W      = $clog2(RECORD_WORDS);
   localparam int MAX_WINDOW_SPAN = 2;
+  localparam int LB_ADDR_W       = $clog2(LATENCY_ROWS);
+  localparam int REC_TAG_W       = REC_SEQ_LSB + SEQ_W;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
