@@ -330,16 +330,33 @@ Concurrent assertions check the window of every result.
 6.1 Structure
 -------------
 
-``dbk_readout`` contains the latency buffer, a copy engine, the derandomizer,
-a 16-entry descriptor queue (``dbk_fifo``), the serializer and its register
-block. Every row of both RAMs holds the whole 28-word record of one crossing,
-and the derandomizer has three rows per slot. Slots are allocated and freed in
-accept order, so the descriptor at the head of the queue always belongs to the
-slot after the one taken from the queue last, and the serializer counts that
-slot itself.
+``dbk_readout`` contains only the instances below and the wiring between
+them. Each instance is laid out as a block of its own.
 
-Both RAMs are single-port ``dbk_ram_sp`` instances. With ``DBK_ASAP7_MACROS``
-the wrapper maps them onto the macros below, 21 in all.
+.. table:: Modules of dbk_readout
+
+   ====================  =====================  ==============================================
+   Instance              Module                 Function
+   ====================  =====================  ==============================================
+   ``u_regs``            ``dbk_readout_regs``   Readout registers and status counters
+   ``u_copy``            ``dbk_readout_copy``   Slot allocation, copy job, event descriptor,
+                                                requests of both RAMs
+   ``u_latency_buffer``  ``dbk_ram_sp_staged``  Latency buffer, request taken on the falling
+                                                edge
+   ``u_derandomizer``    ``dbk_ram_sp``         Derandomizer
+   ``u_ser``             ``dbk_readout_ser``    16-entry descriptor queue (``dbk_fifo``) and
+                                                AXI4-Stream serializer
+   ====================  =====================  ==============================================
+
+Every row of both RAMs holds the whole 28-word record of one crossing, and the
+derandomizer has three rows per slot. Slots are allocated and freed in accept
+order, so the descriptor at the head of the queue always belongs to the slot
+after the one taken from the queue last, and the serializer counts that slot
+itself.
+
+Both RAMs are single-port. With ``DBK_ASAP7_MACROS`` the ``dbk_ram_sp`` wrapper,
+which ``dbk_ram_sp_staged`` contains, maps them onto the macros below, 21 in
+all.
 
 .. table:: Readout RAMs
 
@@ -359,28 +376,46 @@ crossing of a window.
 The RAM wrappers (``dbk_ram_sp`` and ``dbk_ram_1r1w``) give valid read data
 only in the cycle after an enabled read. In every other cycle, also after a
 write, the read data is unknown, because the macros do not hold their output.
-A requester must use or register the data in that cycle, as the copy engine and
-the serializer do.
+A requester must use or register the data in that cycle, as the copy module
+and the serializer do.
 Outside synthesis the behavioral model drives a new pseudo-random word in each
 of those cycles, so that a requester that relies on held data fails in
 simulation.
+
+The latency-buffer macros are clocked later than any register of their block.
+``dbk_ram_sp_staged`` therefore takes each request (enable, write enable,
+address and write data) into a register on the falling edge, half a cycle
+before the macros sample it, and reads and writes keep the timing of
+``dbk_ram_sp``. The request must come from rising-edge registers and settle
+within half a cycle. ``dbk_readout_copy`` decodes it from its own registers
+and ``rec_valid`` alone, and the record data comes from the record register of
+``dbk_out_fmt``.
+
+Record data passes from the latency buffer to the derandomizer directly.
+``dbk_readout_copy`` receives only bits 52:0 of word 0 of each record read
+(data BCN, data orbit and sequence number), so no 1792-bit bus passes through
+its block.
 
 6.2 Accept and copy
 -------------------
 
 An accept is taken in the cycle of ``acc_valid`` when a slot is free or is
 freed by a last-word handshake in the same cycle, and the last accept taken
-came at least nine cycles earlier. The copy engine then reads rows
+came at least nine cycles earlier. ``dbk_readout_copy`` then reads rows
 q - L1_LATENCY - PRE to q - L1_LATENCY + POST, one per cycle from the next
 cycle. A record write takes the latency-buffer port first and delays the
 remaining reads by one cycle. Each row read is written into the derandomizer
 in the following cycle, and that write takes the derandomizer port before the
 serializer. Word 0 of the record of crossing t supplies the crossing number,
 orbit and sequence number of the event header. The descriptor is queued with
-the last copy write, at most six cycles after the accept, which is before the
-next accept can be taken. Only a phase move brings two accepts closer than
-nine cycles. The later one is then dropped like one that finds no free slot,
-so a copy never starts while another runs.
+the last copy write, and the copy job ends in that cycle. With record writes at
+least nine cycles apart, as ``dbk_top`` makes them, this is at most five cycles
+after the accept is taken (three reads, one of them delayed by a record write).
+The next accept is taken nine cycles after the last at the earliest, so the
+copy job is idle for at least three cycles before it. ``make formal`` proves the bound of
+five cycles in the proof readout and reaches it in readout_cov. Only a phase
+move brings two accepts closer than nine cycles. The later one is then dropped
+like one that finds no free slot, so a copy never starts while another runs.
 
 6.3 Serializer
 --------------
