@@ -412,10 +412,13 @@ the last copy write, and the copy job ends in that cycle. With record writes at
 least nine cycles apart, as ``dbk_top`` makes them, this is at most five cycles
 after the accept is taken (three reads, one of them delayed by a record write).
 The next accept is taken nine cycles after the last at the earliest, so the
-copy job is idle for at least three cycles before it. ``make formal`` proves the bound of
-five cycles in the proof readout and reaches it in readout_cov. Only a phase
-move brings two accepts closer than nine cycles. The later one is then dropped
-like one that finds no free slot, so a copy never starts while another runs.
+copy job is idle for at least three cycles before it. ``make formal`` proves
+the bound of five cycles in the proof readout and reaches it in readout_cov.
+In simulation ``copy_time_bounded_a`` of ``dbk_readout_chk`` allows one cycle
+per row, one per record write since the accept and one for the last
+derandomizer write. Only a phase move brings two accepts closer than nine
+cycles. The later one is then dropped like one that finds no free slot, so a
+copy never starts while another runs.
 
 6.3 Serializer
 --------------

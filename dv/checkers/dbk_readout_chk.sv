@@ -35,6 +35,7 @@ module dbk_readout_chk
     input logic [LB_ADDR_W-1:0] lb_addr_i,
     input logic [    SEQ_W-1:0] lb_seq_i,
 
+    input logic                     job_active_i,
     input logic                     copy_valid_i,
     input logic                     copy_header_i,
     input logic                     copy_last_i,
@@ -186,6 +187,7 @@ module dbk_readout_chk
   logic [   CROSSING_W-1:0] copy_crossing_q;
   logic [   CROSSING_W-1:0] copy_given;
   logic [    REC_IDX_W-1:0] copy_rows_q;
+  logic [      PHASE_W-1:0] copy_writes_q;
   logic [    REC_IDX_W-1:0] copy_row_q;
   logic                     copy_last;
   logic [ DERAND_IDX_W-1:0] fill_slot_q;
@@ -243,6 +245,7 @@ module dbk_readout_chk
       event_crossing_q <= '0;
       copy_crossing_q  <= '0;
       copy_rows_q      <= '0;
+      copy_writes_q    <= '0;
       copy_row_q       <= '0;
       fill_slot_q      <= '0;
       read_slot_q      <= '0;
@@ -261,6 +264,11 @@ module dbk_readout_chk
         event_crossing_q <= acc_crossing - CROSSING_W'(l1_latency_i);
         copy_crossing_q  <= acc_crossing - CROSSING_W'(l1_latency_i) - CROSSING_W'(pre_i);
         copy_rows_q      <= REC_IDX_W'(pre_i) + REC_IDX_W'(post_i) + 1'b1;
+      end
+      if (take_i) begin
+        copy_writes_q <= '0;
+      end else if (rec_valid_i && (copy_writes_q != '1)) begin
+        copy_writes_q <= copy_writes_q + 1'b1;
       end
 
       if (copy_valid_i && copy_last) begin
@@ -287,6 +295,13 @@ module dbk_readout_chk
       clk_i, rst_ni)
   `DBK_ASSERT(copy_header_is_accepted_a,
               copy_valid_i |-> copy_header_i == (copy_crossing_q == event_crossing_q), clk_i,
+              rst_ni)
+
+  // A copy takes one cycle per row, one more for each record write since its
+  // accept and one for the last derandomizer write. With writes nine cycles
+  // apart that is at most five cycles, as the readout proof shows.
+  `DBK_ASSERT(copy_time_bounded_a,
+              job_active_i |-> int'(since_q) <= int'(copy_rows_q) + int'(copy_writes_q) + 1, clk_i,
               rst_ni)
 
   // Copies fill a free slot in turn. The serializer reads the rows of each
@@ -330,6 +345,7 @@ bind dbk_readout dbk_readout_chk u_readout_chk (
     .lb_we_i      (u_latency_buffer.u_ram.we_i),
     .lb_addr_i    (u_latency_buffer.u_ram.addr_i),
     .lb_seq_i     (lb_rdata[dbk_pkg::REC_SEQ_LSB+:SEQ_W]),
+    .job_active_i (u_copy.job_active_q),
     .copy_valid_i (u_copy.copy_valid_q),
     .copy_header_i(u_copy.copy_header_q),
     .copy_last_i  (u_copy.copy_last_q),
