@@ -5,9 +5,7 @@
 module dbk_readout_chk
   import dbk_pkg::*;
   import dbk_readout_pkg::*;
-#(
-    parameter int LB_ADDR_W = $clog2(LATENCY_ROWS)
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -37,6 +35,7 @@ module dbk_readout_chk
     input logic [LB_ADDR_W-1:0] lb_addr_i,
     input logic [    SEQ_W-1:0] lb_seq_i,
 
+    input logic                     job_active_i,
     input logic                     copy_valid_i,
     input logic                     copy_header_i,
     input logic                     copy_last_i,
@@ -188,6 +187,7 @@ module dbk_readout_chk
   logic [   CROSSING_W-1:0] copy_crossing_q;
   logic [   CROSSING_W-1:0] copy_given;
   logic [    REC_IDX_W-1:0] copy_rows_q;
+  logic [      PHASE_W-1:0] copy_writes_q;
   logic [    REC_IDX_W-1:0] copy_row_q;
   logic                     copy_last;
   logic [ DERAND_IDX_W-1:0] fill_slot_q;
@@ -213,8 +213,9 @@ module dbk_readout_chk
       + DERAND_ADDR_W'(read_row_q);
   assign read_slot_end = (read_row_q + 1'b1 == slot_rows_q[read_slot_q]);
 
-  // The stored crossing follows the macro port, so that a write lost or
-  // misplaced on its way into the buffer leaves the row stale
+  // The stored crossing follows the RAM port behind the falling-edge stage of
+  // the buffer, so that a write lost or misplaced on its way into the buffer
+  // leaves the row stale. The stage passes each request within its cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_crossing_q <= '0;
@@ -244,6 +245,7 @@ module dbk_readout_chk
       event_crossing_q <= '0;
       copy_crossing_q  <= '0;
       copy_rows_q      <= '0;
+      copy_writes_q    <= '0;
       copy_row_q       <= '0;
       fill_slot_q      <= '0;
       read_slot_q      <= '0;
@@ -262,6 +264,11 @@ module dbk_readout_chk
         event_crossing_q <= acc_crossing - CROSSING_W'(l1_latency_i);
         copy_crossing_q  <= acc_crossing - CROSSING_W'(l1_latency_i) - CROSSING_W'(pre_i);
         copy_rows_q      <= REC_IDX_W'(pre_i) + REC_IDX_W'(post_i) + 1'b1;
+      end
+      if (take_i) begin
+        copy_writes_q <= '0;
+      end else if (rec_valid_i && (copy_writes_q != '1)) begin
+        copy_writes_q <= copy_writes_q + 1'b1;
       end
 
       if (copy_valid_i && copy_last) begin
@@ -290,6 +297,13 @@ module dbk_readout_chk
               copy_valid_i |-> copy_header_i == (copy_crossing_q == event_crossing_q), clk_i,
               rst_ni)
 
+  // A copy takes one cycle per row, one more for each record write since its
+  // accept and one for the last derandomizer write. With writes nine cycles
+  // apart that is at most five cycles, as the readout proof shows.
+  `DBK_ASSERT(copy_time_bounded_a,
+              job_active_i |-> int'(since_q) <= int'(copy_rows_q) + int'(copy_writes_q) + 1, clk_i,
+              rst_ni)
+
   // Copies fill a free slot in turn. The serializer reads the rows of each
   // filled slot once, in order, and a slot only after the one before it.
   `DBK_ASSERT(
@@ -306,9 +320,7 @@ module dbk_readout_chk
 
 endmodule
 
-bind dbk_readout dbk_readout_chk #(
-    .LB_ADDR_W(LB_ADDR_W)
-) u_readout_chk (
+bind dbk_readout dbk_readout_chk u_readout_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .rec_valid_i  (rec_valid_i),
@@ -317,7 +329,7 @@ bind dbk_readout dbk_readout_chk #(
     .acc_seq_i    (acc_seq_i),
     .acc_event_i  (acc_event_i),
     .ro_event_i   (ro_tdata_o[dbk_readout_pkg::HDR0_EVENT_LSB+:EVENT_W]),
-    .ro_lost_i    (ro_tdata_o[dbk_readout_pkg::HDR0_LOST_LSB+:LOST_W]),
+    .ro_lost_i    (ro_tdata_o[dbk_readout_pkg::HDR0_LOST_LSB+:dbk_readout_pkg::LOST_W]),
     .ro_pre_i     (ro_tdata_o[dbk_readout_pkg::HDR0_PRE_LSB+:WINDOW_W]),
     .ro_post_i    (ro_tdata_o[dbk_readout_pkg::HDR0_POST_LSB+:WINDOW_W]),
     .ro_tvalid_i  (ro_tvalid_o),
@@ -327,16 +339,17 @@ bind dbk_readout dbk_readout_chk #(
     .l1_latency_i (l1_latency),
     .pre_i        (pre),
     .post_i       (post),
-    .take_i       (take),
-    .free_i       (free_q),
-    .lb_en_i      (u_latency_buffer.en_i),
-    .lb_we_i      (u_latency_buffer.we_i),
-    .lb_addr_i    (u_latency_buffer.addr_i),
-    .lb_seq_i     (lb_rdata[REC_SEQ_LSB+:SEQ_W]),
-    .copy_valid_i (copy_valid_q),
-    .copy_header_i(copy_header_q),
-    .copy_last_i  (copy_last_q),
-    .copy_addr_i  (copy_addr_q),
+    .take_i       (u_copy.take),
+    .free_i       (u_copy.free_q),
+    .lb_en_i      (u_latency_buffer.u_ram.en_i),
+    .lb_we_i      (u_latency_buffer.u_ram.we_i),
+    .lb_addr_i    (u_latency_buffer.u_ram.addr_i),
+    .lb_seq_i     (lb_rdata[dbk_pkg::REC_SEQ_LSB+:SEQ_W]),
+    .job_active_i (u_copy.job_active_q),
+    .copy_valid_i (u_copy.copy_valid_q),
+    .copy_header_i(u_copy.copy_header_q),
+    .copy_last_i  (u_copy.copy_last_q),
+    .copy_addr_i  (u_copy.copy_addr_q),
     .ser_grant_i  (ser_grant),
     .ser_addr_i   (ser_addr)
 );
