@@ -108,6 +108,125 @@ def elaborated_design(tree, block, build, work):
     return rtlil[0].read_bytes()
 
 
+# ----------------------------------------------------------------------------
+# Modules of the elaborated design
+# ----------------------------------------------------------------------------
+# The reader knows every statement that the RTLIL writer puts in a module and
+# fails on any other line, so that a change of the writer cannot hide a cell.
+LIBRARY_ATTRIBUTES = {"\\blackbox", "\\whitebox"}
+MODULE_STATEMENTS = {"attribute", "parameter", "wire", "connect"}
+PROCESS_STATEMENTS = {"attribute", "assign", "case", "sync", "update", "memwr"}
+SOURCE_NAME = re.compile(r"\\([A-Za-z_]\w*)(?:\$.+)?"
+                         r"|\$paramod(?:\$[0-9a-f]+)?\\([A-Za-z_]\w*)(?:\\.*)?")
+
+
+def rtlil_modules(rtlil):
+    modules = {}
+    attributes = []
+    module = None
+    in_cell = False
+    process_depth = 0
+    for number, line in enumerate(rtlil.decode().splitlines(), 1):
+        words = line.split()
+        if not words or words[0].startswith("#"):
+            continue
+        keyword = words[0]
+        known = True
+
+        if process_depth:
+            if keyword in ("process", "switch"):
+                process_depth += 1
+            elif keyword == "end":
+                process_depth -= 1
+            else:
+                known = keyword in PROCESS_STATEMENTS
+        elif in_cell:
+            if keyword == "end":
+                in_cell = False
+            else:
+                known = keyword in ("parameter", "connect")
+        elif module is None:
+            if keyword == "attribute" and len(words) >= 2:
+                attributes.append(words[1])
+            elif keyword == "module" and len(words) == 2:
+                module = {"attributes": attributes, "cells": [], "storage": 0}
+                modules[words[1]] = module
+                attributes = []
+            else:
+                known = keyword == "autoidx"
+        elif keyword == "end":
+            module = None
+        elif keyword == "cell" and len(words) == 3:
+            module["cells"].append(words[1])
+            in_cell = True
+        elif keyword in ("memory", "process"):
+            module["storage"] += 1
+            process_depth = int(keyword == "process")
+        else:
+            known = keyword in MODULE_STATEMENTS
+
+        if not known:
+            raise FingerprintError(f"RTLIL line {number} not understood: {line.strip()[:80]}")
+    if module is not None or in_cell or process_depth:
+        raise FingerprintError("RTLIL ends inside a module")
+    return modules
+
+
+def design_modules(rtlil):
+    """Top module and the own cell count of every module reached from it."""
+    modules = rtlil_modules(rtlil)
+    tops = [name for name, module in modules.items() if "\\top" in module["attributes"]]
+    if len(tops) != 1:
+        raise FingerprintError(f"{len(tops)} top modules in the elaborated design")
+    library = {name for name, module in modules.items()
+               if LIBRARY_ATTRIBUTES & set(module["attributes"])}
+
+    # Library cells, macros and internal cells are logic, other modules are
+    # instances of the design
+    own = {}
+    pending = [tops[0]]
+    while pending:
+        name = pending.pop()
+        if name in own:
+            continue
+        count = modules[name]["storage"]
+        for kind in modules[name]["cells"]:
+            if kind in library or (kind not in modules and kind.startswith("$")):
+                count += 1
+            elif kind in modules:
+                pending.append(kind)
+            else:
+                raise FingerprintError(f"{name} holds a cell of {kind}, which is not defined")
+        own[name] = count
+    return tops[0], own
+
+
+def source_name(name):
+    match = SOURCE_NAME.fullmatch(name)
+    if not match:
+        raise FingerprintError(f"module name {name} not understood")
+    return match.group(1) or match.group(2)
+
+
+# The design is elaborated with the flow step of the blocks and the
+# configuration of a block of that name, which gives it no parameters
+def logic_modules(tree, build, design="dbk_top"):
+    """Modules of the design that hold logic of their own, with their instances."""
+    with tempfile.TemporaryDirectory(prefix=f"fp_{design}_") as work:
+        rtlil = elaborated_design(tree, design, build, work)
+    top, own = design_modules(rtlil)
+    if source_name(top) != design:
+        raise FingerprintError(f"{design}: the elaborated top is {top}")
+    logic = {}
+    for name, count in own.items():
+        if count:
+            module = source_name(name)
+            logic[module] = logic.get(module, 0) + 1
+    if not logic:
+        raise FingerprintError(f"{design}: no module holds logic")
+    return logic
+
+
 def top_ports(rtlil):
     match = TOP_MODULE.search(rtlil.decode())
     if not match:
@@ -179,6 +298,8 @@ def named_files(tree, variables, constraints):
     return files
 
 
+# The module names of the block come with its fingerprint for the coverage
+# check of make pnr-summary and are not hashed
 def fingerprint(tree, block, build):
     with tempfile.TemporaryDirectory(prefix=f"fp_{block}_") as work:
         rtlil = elaborated_design(tree, block, build, work)
@@ -190,7 +311,8 @@ def fingerprint(tree, block, build):
     config = {name: value for name, value in variables.items() if name not in THROUGH_DESIGN}
     inputs = {"design": design, "variables": config, "files": files}
     canonical = json.dumps(inputs, sort_keys=True).encode()
-    return sha256(canonical)[:16], inputs
+    modules = sorted({source_name(name) for name in design_modules(rtlil)[1]})
+    return sha256(canonical)[:16], inputs, modules
 
 
 def fingerprints(tree, blocks, build, jobs):

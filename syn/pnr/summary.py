@@ -214,19 +214,20 @@ def inputs_key(tree, build, inputs):
     return digest.hexdigest()
 
 
+# An entry without the module names of its block is fingerprinted again
 def read_kept(path, key):
     if not path.is_file():
         return {}
     kept = json.loads(path.read_text())
     if kept.get("inputs") != key:
         return {}
-    return {block: (value["fingerprint"], value["inputs"])
-            for block, value in kept["blocks"].items()}
+    return {block: (value["fingerprint"], value["inputs"], value["modules"])
+            for block, value in kept["blocks"].items() if value.get("modules")}
 
 
 # A block that could not be fingerprinted is tried again by the next step
 def write_kept(path, key, found):
-    blocks = {block: {"fingerprint": result[0], "inputs": result[1]}
+    blocks = {block: {"fingerprint": result[0], "inputs": result[1], "modules": result[2]}
               for block, result in found.items()
               if not isinstance(result, fingerprint.FingerprintError)}
     path.parent.mkdir(parents=True, exist_ok=True)
@@ -256,10 +257,48 @@ def tree_fingerprints(blocks, build, jobs, keep=None, inputs=()):
 
 
 def tree_verdicts(args):
-    """Rows of the results file and the verdict of each block on the tree."""
+    """Rows, fingerprints and the verdict of each block on the tree."""
     rows = read_rows(Path(args.results))
     found = tree_fingerprints(args.blocks, args.build, args.jobs, args.keep, args.inputs.split())
-    return rows, judge(rows, found, args.blocks)
+    return rows, found, judge(rows, found, args.blocks)
+
+
+# ----------------------------------------------------------------------------
+# Coverage of dbk_top by the blocks
+# ----------------------------------------------------------------------------
+# Every module of dbk_top that holds logic of its own must be in the
+# elaborated design of at least one block. Modules are matched by source
+# name, so one laid-out instance stands for every instance of its module.
+def coverage(logic, found, blocks):
+    """Blocks holding each module of logic, and the reasons the check fails."""
+    failures = []
+    unread = [block for block in blocks
+              if isinstance(found[block], fingerprint.FingerprintError) or not found[block][2]]
+    if unread:
+        failures.append(f"modules of {', '.join(unread)} not known")
+    holders = {module: [block for block in blocks if block not in unread
+                        and module in found[block][2]] for module in logic}
+    missing = [module for module in sorted(logic) if not holders[module]]
+    if missing:
+        failures.append(f"{', '.join(missing)} in no block")
+    return holders, failures
+
+
+def print_coverage(logic, holders, failures):
+    print()
+    print("Coverage of dbk_top by the blocks")
+    if isinstance(logic, fingerprint.FingerprintError):
+        print(f"FAIL: {logic}")
+        return
+    header = f"{'Module':<24} {'Instances':>9}  Blocks"
+    print(header)
+    print("-" * len(header))
+    for module in sorted(logic):
+        held = ", ".join(holders[module]) or "none"
+        print(f"{module:<24} {logic[module]:>9}  {held}")
+    covered = sum(1 for module in logic if holders[module])
+    result = "FAIL: " + "; ".join(failures) if failures else "pass"
+    print(f"{covered} of {len(logic)} modules with logic of their own in a block: {result}")
 
 
 # ----------------------------------------------------------------------------
@@ -294,7 +333,11 @@ def brief(value):
 
 
 def check(args):
-    rows, verdicts = tree_verdicts(args)
+    try:
+        logic = fingerprint.logic_modules(Path.cwd(), args.build)
+    except fingerprint.FingerprintError as error:
+        logic = error
+    rows, found, verdicts = tree_verdicts(args)
 
     header = (f"{'Block':<24} {'Commit':<8} {'Fingerprint':<17} {'Cells':>7} {'DRC':>4} "
               f"{'Setup WC':>9} {'Hold WC':>8} {'Setup BC':>9} {'Hold BC':>8} "
@@ -312,11 +355,17 @@ def check(args):
               f"{brief(row['recovery_bc']):>7} {brief(row['removal_bc']):>7}  {verdicts[block]}")
     failed = [block for block in args.blocks if verdicts[block] != "pass"]
     print(f"{len(args.blocks) - len(failed)} passed, {len(failed)} failed")
-    sys.exit(1 if failed else 0)
+
+    if isinstance(logic, fingerprint.FingerprintError):
+        holders, failures = {}, [str(logic)]
+    else:
+        holders, failures = coverage(logic, found, args.blocks)
+    print_coverage(logic, holders, failures)
+    sys.exit(1 if failed or failures else 0)
 
 
 def stale(args):
-    _, verdicts = tree_verdicts(args)
+    _, _, verdicts = tree_verdicts(args)
     print(" ".join(block for block in args.blocks if verdicts[block] != "pass"))
 
 
