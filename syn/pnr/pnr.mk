@@ -22,7 +22,8 @@ PNR_PARTS  := dbk_link_select dbk_lane_rx dbk_link_align dbk_link_rx_regs \
               dbk_jet_feed dbk_jet_seed_frame dbk_jet_seed_vmax \
               dbk_jet_seed_hmax dbk_jet_seed_flag dbk_jet_sum \
               dbk_jet_batch dbk_jet_tile dbk_jet_cand \
-              dbk_readout_regs dbk_readout_ser dbk_readout_buffer dbk_readout_derand
+              dbk_readout_regs dbk_readout_ser dbk_readout_copy dbk_readout_buffer \
+              dbk_readout_derand
 PNR_BLOCKS ?= $(PNR_UNITS) $(PNR_PARTS)
 
 .PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS) $(PNR_PARTS))
