@@ -58,7 +58,7 @@ targets are listed below.
 | `make synth`, `make synth-small` | Bottom-up synthesis of the default (small) build and timing of the whole at both corners (outside CI). Fails below 556 ps of setup slack at the slow corner (a fifth of the period, for wires) or below 0 at the fast corner, and reports hold only, because hold is closed after clock tree synthesis and signed off by `make pnr` |
 | `make synth-unit UNIT=<u> SYN_CONFIG=<b>` | One unit of `dbk_top` synthesized and timed alone (outside CI) |
 | `make pnr` | Layout of the small build block by block, for every block whose layout row does not stand for the tree, then `make pnr-summary` (outside CI, Layout, section 2) |
-| `make pnr-<block>`, `make pnr-summary` | One block laid out and its row written with the layout-input fingerprint of its commit; every row checked against the fingerprints of the tree (outside CI) |
+| `make pnr-<block>`, `make pnr-summary` | One block laid out and its row written with the layout-input fingerprint of its commit; every row checked against the fingerprints of the tree, and every module of `dbk_top` with logic of its own found in a block (outside CI) |
 | `make gate-reset`, `make gate-top` | Gate-level checks of the small build netlist (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
@@ -117,16 +117,19 @@ listed below.
 | Default, synthesized bottom up and timed as one design | 2,842,222 (tau finder and its sorter 414,780) | 68 | +994.9 ps (HT accumulator in `dbk_esums`), 36 % of the period | -6.4 ps (serializer register straight to `ro_tdata_o`, signed off in layout) | 2f60003 | `make synth` |
 | Small, synthesized bottom up and timed as one design | 684,309 | 33 | +1186.2 ps (pile-up densities in `dbk_pileup`) | -6.4 ps (the same output path) | 2f60003 | `make synth-small` |
 
-Layout (`make pnr`) goes block by block at the small build (4 x 8 core, 7 x 7
-jets, 8 objects). Units below about 40,000 cells are laid out whole, and the
-calibration, link receiver, e/gamma finder and jet finder, which hold only
-instances and wiring, are laid out as their sub-blocks (Layout, section 3,
-maps every module to its block). Port delays are taken from the clock at one of
+Layout (`make pnr`) takes the small build (4 x 8 core, 7 x 7 jets, 8 objects)
+unit by unit, in 45 blocks from one configuration and one constraint file.
+Units below about 40,000 cells are laid out whole (nine blocks), and the
+calibration, link receiver, e/gamma and tau finders, jet finder and readout,
+which hold only instances and wiring, are laid out as 36 sub-blocks (Layout,
+section 3, maps every module to its block). `make pnr-summary` elaborates
+`dbk_top` and fails, naming the module, when a module that holds logic of its
+own is in no block (Layout, section 2.2). Port delays are taken from the clock at one of
 the block's own registers, so an input fails hold after clock tree synthesis
 only where that register is clocked apart from the macros it feeds
 (`dbk_readout_buffer`, Known issues). The readout, whose 21 RAM macros need a
-die too large for one router run here, is laid out as its register block,
-serializer and two RAM blocks.
+die too large for one router run here, is laid out as its register block, job
+control and slot accounting, serializer and two RAM blocks.
 
 A unit's `rst_ni`, which the core reset synchronizer drives, is budgeted like
 any other input, the output minimum delay is -50 ps against an input minimum
