@@ -148,7 +148,7 @@ def rtlil_modules(rtlil):
         elif module is None:
             if keyword == "attribute" and len(words) >= 2:
                 attributes.append(words[1])
-            elif keyword == "module" and len(words) == 2:
+            elif keyword == "module" and len(words) == 2 and words[1] not in modules:
                 module = {"attributes": attributes, "cells": [], "storage": 0}
                 modules[words[1]] = module
                 attributes = []
