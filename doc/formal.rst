@@ -40,9 +40,33 @@ and ``dbk_sorter_sva`` take the rank order of the candidates from one package
 tool reads. The access-time limit of ``bridge_ready`` has no concurrent twin,
 for the reason given in section 2.
 
-Memories are replaced in the proofs by models whose read data is chosen
-freely by the solver in every read. A proof with such a model holds for any
-contents of the latency buffer, the derandomizer and the lane frame buffers.
+Memories are replaced in the proofs by the stand-ins below, each of which
+defines the module of the RAM wrapper it replaces. Read data is chosen freely
+by the solver in every cycle, so a proof holds for any contents of the latency
+buffer, the derandomizer and the lane frame buffers, and never counts on data
+held between reads.
+
+.. table:: RAM stand-ins of the proofs
+
+   =================  ===================  ==========  ======================================
+   Wrapper            Stand-in             Proofs      Left out
+   =================  ===================  ==========  ======================================
+   dbk_ram_sp         fv_ram_sp.sv         readout     Stored data and the macros
+   dbk_ram_1r1w       fv_ram_1r1w.sv       lane_slots  Stored data and the macros
+   dbk_ram_sp_staged  fv_ram_sp_staged.sv  readout     Falling-edge request stage and its
+                                                       reset. The request goes straight
+                                                       to the stand-in of dbk_ram_sp.
+   =================  ===================  ==========  ======================================
+
+The latency buffer (``u_latency_buffer`` of ``dbk_readout``) is a
+``dbk_ram_sp_staged``, which takes its request into registers on the falling
+edge and passes it to ``dbk_ram_sp`` for the next rising edge. Without
+``multiclock on`` every flip-flop loads at every solver step whatever its clock
+edge, so the stage would delay the request by a whole cycle, and its stand-in
+leaves it out. For a request from rising-edge logic the stage keeps the read
+and write timing of ``dbk_ram_sp``, so the proof sees the same cycles as the
+design. The stage itself is checked in simulation only (section 6). The
+derandomizer is a plain ``dbk_ram_sp``.
 
 Clock gates need care in a proof. The model of ``dbk_clock_gate`` read with
 ``SYNTHESIS`` has the function of the ASAP7 cell, a latch open while the clock
@@ -68,21 +92,24 @@ sequence up to the given number of steps from reset.
    ================  ==============  =================  ============================================
    readout           dbk_readout     unbounded, k = 16  Every taken accept leaves once, in accept
                                                         order, with its event number and dropped
-                                                        count. An accept is taken whenever a slot
-                                                        is free and the last accept taken is at
-                                                        least nine cycles back, and no copy runs
-                                                        when it is taken. busy_o is high exactly
-                                                        when fewer than four slots are free. The
-                                                        port is never idle for 12 cycles while an
-                                                        event is held. Once the first word of an
-                                                        event is taken, a word is offered in every
-                                                        cycle until its last word. An event whose
-                                                        copy finished at least a cycle before the
-                                                        last word of the event ahead follows it
-                                                        with no idle cycle.
+                                                        count. An accept is taken whenever a slot is
+                                                        free and the last accept taken is at least
+                                                        nine cycles back, and no copy runs when it
+                                                        is taken. A copy job ends within five cycles
+                                                        of its accept. busy_o is high exactly when
+                                                        fewer than four slots are free. The port is
+                                                        never idle for 12 cycles while an event is
+                                                        held. Once the first word of an event is
+                                                        taken, a word is offered in every cycle
+                                                        until its last word. An event whose copy
+                                                        finished at least a cycle before the last
+                                                        word of the event ahead follows it with no
+                                                        idle cycle.
    readout_cov       dbk_readout     cover, 40 steps    The picked event leaves the port. An
-                                                        accept is dropped for its spacing. An
-                                                        event follows the one ahead directly.
+                                                        accept is dropped for its spacing. A copy
+                                                        job still runs five cycles after its
+                                                        accept. An event follows the one ahead
+                                                        directly.
    timing            dbk_timing      unbounded, k = 24  A crossing starts every nine cycles once
                                                         the phase is acquired. It starts off
                                                         schedule only on a strobe that had a strobe
@@ -205,7 +232,9 @@ listed below.
    readout       dbk_readout_chk        event_has_accept_a, event_in_accept_order_a,
                  (bind)                 event_done_was_held_a, held_event_progress_a,
                                         accept_taken_when_free_a, busy_below_four_free_a,
-                                        event_no_gap_a, event_back_to_back_a
+                                        copy_time_bounded_a, event_no_gap_a,
+                                        event_back_to_back_a
+                 dbk_readout_copy       job_done_before_accept_a
                  dbk_readout_ser        event_no_gap_a, record_ready_at_end_a,
                                         event_back_to_back_a
    timing        dbk_timing             single_strobe_holds_phase_a, bcn_only_at_start_a,
@@ -224,6 +253,11 @@ listed below.
    sorter        dbk_sorter_sva (bind)  sorter_list_per_crossing_a, sorter_leading_in_order_a
    clock_gate    dbk_clock_gate         gated_within_clock_a (gated clock within the clock only)
    ============  =====================  ==============================================================
+
+``copy_time_bounded_a`` states the copy bound in a form that needs no spacing
+of the record writes (Dubreka-CJT Microarchitecture, section 6.2). With record
+writes nine cycles apart, as ``dbk_top`` makes them, it comes to the five
+cycles of the proof.
 
 The checkers whose names end in ``_chk`` sit in ``dv/checkers``, each with a
 bind into its unit. They are read by the top-level, swept and lint builds and
@@ -244,6 +278,8 @@ keeps the looser limit of ``bridge_response_bounded_a``.
 3.1 Readout
 -----------
 
+The harness drives ``dbk_readout`` with its registers, copy block and
+serializer as shipped and its two RAMs replaced by the stand-ins of section 1.
 Accepts arrive in any cycle, so the proof holds for accepts at any spacing that
 phase moves can cause. Record writes come at any phase but at least nine cycles
 apart, as in ``dbk_top``, where a crossing cut short by a phase move writes no
@@ -255,8 +291,17 @@ same cycle, and released by the last word) and follows one solver-chosen accept
 by its ordinal among the taken accepts. The derandomizer keeps its real size of
 16 slots, because the module has no size parameter.
 
+The properties and helper invariants read the accept decision, slot count,
+allocation pointer, dropped count and copy job of ``dbk_readout_copy``
+(``u_copy``) and the queue and loader state of ``dbk_readout_ser``
+(``u_ser``). The copy bound counts the cycles since the last accept taken, up
+to nine, and requires the copy job to be idle from the sixth. Because record
+writes are at least nine cycles apart, at most one of them delays a read of a
+window, and the cover run reaches a job still running in the fifth cycle after
+its accept.
+
 The back-to-back property counts the events whose copy into the derandomizer
-is complete, from the descriptor write of the copy engine to the last word.
+is complete, from the descriptor push of ``dbk_readout_copy`` to the last word.
 The properties without idle cycles need helper invariants on the time left
 for a record read. While a read waits for the derandomizer port, the words
 left in the segment on the port must exceed the cycles that the running copy
@@ -442,6 +487,14 @@ tests of the same run, so they vary from run to run.
 ``bridge`` takes most of the time. Most of the sorter proof's time is spent in
 the last five steps of the bound, with every engine that was tried.
 
+Since commit 5bb083a the readout proof has gained the copy block, the copy
+bound and the stand-in of the staged latency buffer. ``readout`` and
+``readout_cov`` were run again alone at commit 190a662, by hand outside ``make
+formal`` (``sby -f readout.sby prove`` and ``cover``). Both passed, in 17 s and
+12 s of wall time on a machine shared with other runs, and ``readout_cov``
+reached the copy-bound cover at step 8 and the back-to-back cover at step 36.
+The other proofs were not run again.
+
 5. Depths and Script Rules
 ==========================
 
@@ -508,6 +561,15 @@ The proofs leave the following unchecked.
   event length and the place of the tau words of crossing t are checked in
   simulation only, by ``event_length_a`` and ``record_length_a`` and by the
   unit test against its own reference.
+* The falling-edge request stage of the latency buffer is not part of the
+  readout proof (section 1). In simulation, ``staged_enable_a``,
+  ``staged_request_a`` and ``staged_write_a`` of ``dbk_ram_sp_staged`` check
+  at every rising edge that the stage holds the request of the closing cycle,
+  in every test that contains the readout. The half-cycle path into the stage
+  is a matter of static timing and is not checked by either.
+* The copy bound of five cycles rests on the harness rule that record writes
+  are at least nine cycles apart. ``copy_time_bounded_a`` checks the general
+  form in simulation only.
 * The lane proof takes the keep and delivery events from the design, so a
   frame that the design never keeps is outside it. Framing and CRC are checked
   by the unit test only.
