@@ -382,14 +382,15 @@ Outside synthesis the behavioral model drives a new pseudo-random word in each
 of those cycles, so that a requester that relies on held data fails in
 simulation.
 
-The latency-buffer macros are clocked later than any register of their block.
-``dbk_ram_sp_staged`` therefore takes each request (enable, write enable,
+The latency-buffer macros are clocked later than any register of their block,
+so a request driven straight from rising-edge registers would change inside
+their hold window. ``dbk_ram_sp_staged`` therefore takes each request (enable, write enable,
 address and write data) into a register on the falling edge, half a cycle
 before the macros sample it, and reads and writes keep the timing of
 ``dbk_ram_sp``. The request must come from rising-edge registers and settle
-within half a cycle. ``dbk_readout_copy`` decodes it from its own registers
-and ``rec_valid`` alone, and the record data comes from the record register of
-``dbk_out_fmt``.
+within half a cycle (section 8). ``dbk_readout_copy`` decodes it from its own
+registers, ``rec_valid`` and ``rec_seq`` alone, and the record data comes from
+the record register of ``dbk_out_fmt``.
 
 Record data passes from the latency buffer to the derandomizer directly.
 ``dbk_readout_copy`` receives only bits 52:0 of word 0 of each record read
@@ -610,7 +611,8 @@ port budgets instead.
 
 The four outputs below are over the limit in the default build. Each still meets
 setup at the slow corner with the slack given, which ``make synth`` measured
-with the whole build timed as one design.
+at commit 2f60003 with the whole build timed as one design (Dubreka-CJT
+Synthesis and Timing, section 4.2).
 
 .. table:: Exceptions to the boundary rule (make synth)
 
@@ -634,6 +636,24 @@ with the whole build timed as one design.
 
 Delays are in ps. ``xing_tag_o`` of ``dbk_ctrl`` leaves a register, as section 3
 describes.
+
+The record path from ``dbk_out_fmt`` into the latency buffer has half a cycle
+(1389 ps) instead of a whole one. The latency buffer takes its request on the
+falling edge to keep it out of the hold window of the macros, which are clocked
+later than any register of their block (section 6.1). The request must
+therefore settle from the rising edge to the stage registers of
+``dbk_ram_sp_staged`` within half a cycle. It starts at registers only:
+``rec_valid_q``, the record register behind ``rec_o`` and ``rec_seq_o``, and
+the copy job registers of ``dbk_readout_copy``. The copy block adds only its
+request selection, which gives the record write priority over a copy read.
+``rec_valid`` selects the address between ``rec_seq`` and the copy row and
+forms the enable and write enable, and the 1792-bit record goes to the stage
+with no logic.
+
+The figures of the table above were measured before the stage was added. The
+boundary report counts the half period before a falling-edge register as sink
+delay, so the sink delay of ``rec_valid_o``, ``rec_o`` and ``rec_seq_o`` now
+includes it. Their delays and slack with the stage have not been measured.
 
 9. Tower Calibration
 ====================
