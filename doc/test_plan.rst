@@ -526,11 +526,14 @@ record, LANE_UNLOCKED, LANE_CRC and LANE_BCN read.
 
 The scenario ``relock_limit`` (make target ``top-relock_limit``, small build)
 takes lanes that are LOCKED in a run and makes them lose lock and relock at
-the same small limits. Each setting is written in IDLE and followed by a run
-with accepts at one in four, and each run holds two episodes. In an episode
-every lane faults in the same crossing, by one of the three means below, and
-then receives clean frames again. Each lane takes a different kind of fault
-in the two episodes of a setting, and all three kinds over the settings.
+the same small limits. The seed draws the whole plan. Each of the eight
+settings below is written in IDLE, in an order drawn from the seed, and
+followed by a run with accepts at one in four that holds two episodes. In an
+episode every lane faults in the same crossing and then receives clean frames
+again. Each setting draws an order of the lanes, and the first half of it
+takes a lane loss in the first episode and the second half in the second. The
+other lanes take CRC and marker errors by turns, starting from a kind drawn for
+each lane, so every lane takes all three kinds. The faults are listed below.
 
 .. table:: Faults of top-relock_limit
 
@@ -539,50 +542,101 @@ in the two episodes of a setting, and all three kinds over the settings.
    ==============  ===============================================================
    CRC errors      LOCK_BAD frames with one payload bit flipped
    Marker errors   LOCK_BAD frames with one marker bit flipped
-   Lane loss       Enough lost frames for the crossing-number drop to fall in the
-                   gap (14 on the lane whose LANE_STATUS is read), after which
-                   the lane comes back at the next skew of a sequence that runs
-                   through 0 to 16
+   Lane loss       BCN_ERR_LIMIT or more lost frames, after which the lane comes
+                   back at a new skew once its old frames have ended
    ==============  ===============================================================
 
-The settings are listed below. LOCK_BAD is 2 in the even settings and 3 in the
-odd ones.
+The settings are listed below. LOCK_BAD is 2 in the even steps of the order and
+3 in the odd ones.
 
 .. table:: Settings of top-relock_limit
 
-   =============  =============  =========
-   ALIGN_LATENCY  BCN_ERR_LIMIT  LOCK_GOOD
-   =============  =============  =========
-   34, then 28    1, 2           1, 3
-   =============  =============  =========
+   ==================================================  =============  =========
+   ALIGN_LATENCY                                       BCN_ERR_LIMIT  LOCK_GOOD
+   ==================================================  =============  =========
+   One value from 30 to 34 and one from 28 below it    1, 2           1, 3
+   ==================================================  =============  =========
+
+Each value of ALIGN_LATENCY keeps its own sequence of new skews, a fresh random
+order of 0 to 16 on every pass, so every skew relocks at both values. The
+length of a loss sets where HUNT starts. A loss ends with a crossing-number
+drop in cycle c + ALIGN_LATENCY - 2 of its BCN_ERR_LIMIT-th crossing, and the
+returning frames may already have begun by then. The lost lanes of an episode
+are given the roles below.
+
+.. table:: Lost lanes of an episode in top-relock_limit
+
+   =====================================  ==================  ===========================================
+   Lane                                   New skew            Lost frames and start of HUNT
+   =====================================  ==================  ===========================================
+   First, whose LANE_STATUS is read       Next of the         14, HUNT in the gap. At LOCK_GOOD 3 the
+                                          sequence            lane also loses 8 to 10 frames after its
+                                                              candidate, which stretches VERIFY to at
+                                                              least 90 cycles
+   Second in the first episode, at        ALIGN_LATENCY - 30  BCN_ERR_LIMIT to BCN_ERR_LIMIT + 2, HUNT
+   ALIGN_LATENCY 30 or more               or, above 30, one   from word 1 or 2 of a returning frame, which
+                                          less at random      is the candidate, and two pre-lock reads
+   First full lane after the first in     Next of the         Short enough for HUNT to start in a
+   the second episode                     sequence that       returning frame, which is skipped
+                                          starts HUNT after
+                                          word 2
+   Others                                 Next of the         BCN_ERR_LIMIT to two more than the
+                                          sequence            shortest loss with HUNT in the gap
+   =====================================  ==================  ===========================================
 
 The testbench predicts every lane with a frame-level receiver written from
-sections 5.1 to 5.3 of the Interface, including the pre-lock reads. Before an
-episode runs it checks that the plan drops each lane once, relocks it on the
-LOCK_GOOD-th clean frame and makes every crossing from that frame on good,
-and that no frame straddles the start of HUNT. It then checks the failed-lane
-bit of every lane in every output frame from two crossings before the fault
-to nine crossings after the latest lock frame, and after each episode LANE_STATUS
-(LOCKED) and all five counters of every lane, which must equal the statuses
-of the prediction summed since the CLEAR_COUNTERS of the run. The
-crossing-number errors are therefore those of the lost frames only, and the
-reads of crossings whose frames came before a relock must count as unlocked.
-LANE_STATUS of one lost lane is read throughout each episode, every read must
-show a state that the prediction holds within the read's window (as in
-``relock_verify``), and one read must fall wholly inside its HUNT span. The
-test fails unless every skew from 0 to 16 relocks at both values of
-ALIGN_LATENCY and a relock with two pre-lock reads occurs at both values of
-BCN_ERR_LIMIT. The reference model checks every frame, record and counter read.
+sections 5.1 to 5.3 of the Interface, including the pre-lock reads. A frame
+whose word 2 is taken in HUNT is the candidate even when its words 0 and 1 were
+framed in LOCKED, because the nibble history of section 5.1 keeps words of
+every state. A lane whose HUNT starts after word 2 sends that frame with a
+CRC that cannot complete a false marker (as in ``corners``), and the short
+last lane, whose slots do not all carry towers, is never given such a loss.
+Before an episode runs, the testbench checks that the prediction drops each
+lane once, relocks it on the frame that the plan intends (the LOCK_GOOD-th good
+frame from the first frame whose word 2 comes after the start of HUNT) and
+makes every crossing from that frame on good. It then checks the failed-lane
+bit of every lane in every output frame from two crossings before the fault to
+nine crossings after the latest lock frame, and after each episode LANE_STATUS
+(LOCKED) and all five counters of every lane, which must equal the statuses of
+the prediction summed since the CLEAR_COUNTERS of the run. The crossing-number
+errors are therefore those of the lost frames only, and the reads of crossings
+whose frames came before a relock must count as unlocked. LANE_STATUS of the
+first lost lane is read throughout each episode, every read must show a state
+that the prediction holds within the read's window (as in ``relock_verify``),
+and one read must fall wholly inside its HUNT span and, at LOCK_GOOD 3, one
+wholly inside its VERIFY span. The test fails unless every skew from 0 to 16
+relocks at both values of ALIGN_LATENCY, a relock with two pre-lock reads
+occurs at both values of BCN_ERR_LIMIT and HUNT starts at least once in each
+of the three places (between frames, at word 1 or 2, after word 2). The
+reference model checks every frame, record and counter read.
 
-``make top-relock_limit`` passed at ``SEED=1`` to ``SEED=3``, each with the
-reference model check. The seed changes the towers, the accepts, the APB
-timing, the flipped bits and the random initial state, but not the lane plan,
-so every seed runs the same 128 relocks and checks the same 432 output frames
-lane by lane. Of the relocks, 7 at BCN_ERR_LIMIT 1 and 9 at BCN_ERR_LIMIT 2
-have two pre-lock reads, and 32 and 28 have one. A copy of the testbench whose
-prediction had no pre-lock reads, and expected LANE_STATUS to read LOCKED
+``make top-relock_limit`` passed at ``SEED=1`` to ``SEED=6``, each with the
+reference model check, in 56,114 cycles as before the plan was drawn from the
+seed (23 to 25 s per seed). The results are listed below.
+
+.. table:: Seeded plans of top-relock_limit
+
+   ====  =============  ======================  ===============  ==================  =============
+   Seed  ALIGN_LATENCY  HUNT between frames,    Two pre-lock     Reads inside        Frames checked
+                        at word 1 or 2, after   reads at limit   VERIFY              lane by lane
+                        word 2                  1 and 2
+   ====  =============  ======================  ===============  ==================  =============
+   1     30, 29         46, 6, 12               6, 6             22                  503
+   2     30, 29         35, 9, 20               6, 6             23                  506
+   3     34, 33         39, 11, 14              25, 26           22                  507
+   4     32, 28         45, 6, 13               12, 9            21                  504
+   5     31, 28         45, 6, 13               9, 6             21                  505
+   6     34, 28         38, 7, 19               11, 13           23                  504
+   ====  =============  ======================  ===============  ==================  =============
+
+Every seed runs 128 relocks. A copy of the testbench whose prediction and plan
+took a frame as the candidate only when its word 0 came after the start of
+HUNT failed at ``SEED=1`` on the failed-lane bits of all six relocks with
+HUNT from word 1 or 2 and on the LANE_UNLOCKED counts of their lanes. An earlier copy, whose
+prediction had no pre-lock reads and expected LANE_STATUS to read LOCKED
 throughout, failed at ``SEED=1`` on failed-lane bits and on the polled
-LANE_STATUS reads. It was a deliberate test bug and is not part of the suite.
+LANE_STATUS reads. Both were deliberate test bugs and are not part of the
+suite.
 
 The clamp of Ex and Ey to the 16-bit signed range has directed tests of its
 own, listed below. Their tower arrays hold no saturated tower, so every Ex and
