@@ -65,9 +65,10 @@ class tb_lane_receiver;
   // --------------------------------------------------------------------------
   // Frame of a crossing, word 0 presented in cycle start, word 8 in cycle at
   // --------------------------------------------------------------------------
-  // Every plan enters HUNT at a frame end or in a gap, so the first frame whose
-  // word 2 is framed in HUNT is the candidate. A frame that straddles the start
-  // of HUNT is counted in straddles, which a plan must keep at zero.
+  // The first frame whose word 2 is taken in HUNT is the candidate, even when
+  // its words 0 and 1 were framed in LOCKED, because the nibble history keeps
+  // words of every state. Such a frame is also counted in straddles, for a plan
+  // that must start HUNT at a frame end or in a gap.
   function frame_outcome_t frame(longint crossing, longint start, longint at, bit bad,
                                  int lock_good, int lock_bad);
     case (state)

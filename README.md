@@ -265,7 +265,7 @@ tree, with the synthesis, layout and gate-level results above.
 - The reset tests assert `rst_ni` just after a clock edge, never in mid-cycle, and only the APB reset is asserted and released between clock edges. The reference model places a core-reset release two or three cycles after `rst_ni` rises and tries both where a strobe or a link word falls in the third cycle, but accepts a different choice for the strobe and for each lane. Only `top-spec_reset_core` keeps strobes and link words running across releases (its second and third), one and three cycles before a strobe, and the third-cycle strobe is covered by the model's self-test only. Whether a write abandoned by an APB reset reached the core is seen only in its register, so the model decides it only for a reset in the setup phase and accepts the old or the new value otherwise. Every access refused during a core reset takes exactly the eight wait states that the specification allows.
 - A jet seed at the core edge uses zero towers beyond the array in its 3x3 comparisons four towers into the halo, so it can differ from the decision of the neighbouring chip. This is the specified behaviour.
 - The tests that draw random physics thresholds take TAU_SEED_THRESHOLD from 0 to 600 only, because the random tower arrays hold few larger totals and the random test of every swept build must compare at least one tau. Thresholds from 601 to 2047 are run in the directed cases of `top-tau_thresholds_small` (2046 and 2047) alone. Tests that write no physics threshold, among them `accuracy`, `readout`, the soaks and `tau_burst`, run the tau finder at the reset values of its registers.
-- `top-relock_limit` makes the same lanes take the same faults and skews at every seed, so seeds 2 and 3 repeat its 128 relocks with other towers, accepts and APB timing. Its lost frames always end between frames, so a drop in the middle of a frame is covered by `top-lock_limit` only, and at LOCK_GOOD 3 the VERIFY span is too short for a LANE_STATUS read to fall inside it.
+- `top-relock_limit` draws its fault plan from the seed, but parts of it stay fixed. The watched lane loses 14 frames, so its HUNT always starts in the gap, and a HUNT that starts inside a returning frame is checked by failed-lane bits and counters only, never by a LANE_STATUS read. Lane 7 of the small build carries only three towers, none of them in word 1, whose EM value the link model moves to make a CRC marker-safe, so that lane never skips a returning frame. At LOCK_GOOD 3 a LANE_STATUS read falls inside VERIFY only because the watched lane loses 8 to 10 frames after its candidate, and an unbroken VERIFY span of three frames is not read. One of the two ALIGN_LATENCY values is always 30 or above, which a relock with two pre-lock reads needs. LOCK_BAD is 2 in the even steps of the drawn order and 3 in the odd ones, so it is not drawn apart from the order of the settings.
 - `make mutants-all` last ran every row at commit 7d88207 (82 killed, 12 proved equivalent, rows 10 and 84 waived), before the fixes of Design Review rows E1 to E7. Hand row 102 (the STOP fault of the run control) was run alone and is killed by `unit-ctrl`, and the drawn rows run in every `.ci/run`.
 
 ## Documents
