@@ -124,8 +124,8 @@ that has not been made.
    * - V2
      - Medium
      - A unit laid out alone with the input delays of the constraint file fails hold on every input path after clock tree synthesis, because the capturing registers sit about 240 ps after the clock port. Hold repair of dbk_spy runs out of buffers (-156.5 ps).
-     - Every port delay is taken from the clock at one of the block's own registers (``-reference_pin``), so the insertion delay appears at both ends of a port path once clocks are propagated. A block whose only register is clocked apart from its macros still fails. The latency buffer (``dbk_readout_buffer``) takes its port delays from its bank select flop, and its write-data ports miss hold at the macro pins (Dubreka-CJT Layout, section 4.1).
-     - make pnr-dbk_spy, make pnr-dbk_ctrl (no hold violation after clock tree synthesis). make pnr-dbk_readout_buffer has no passing run. With one clock tree over all its sinks it failed hold at clock tree synthesis by 183.6 ps after 3,329 hold buffers, and the best attempt left 140.6 ps, so make pnr-summary fails for it.
+     - Every port delay is taken from the clock at one of the block's own registers (``-reference_pin``), so the insertion delay appears at both ends of a port path once clocks are propagated. The latency buffer macros are clocked later than any register, so its request is taken on the falling edge (``dbk_ram_sp_staged``) and changes half a cycle away from the macros' sampling edge (Dubreka-CJT Layout, section 4.1).
+     - make pnr-dbk_spy, make pnr-dbk_ctrl (no hold violation after clock tree synthesis), make pnr-dbk_readout_buffer (commit c290bdf, hold +146.3 ps at WC and +121.3 ps at BC after routing)
    * - C1
      - Medium
      - The core reset asserts in the high phase of a clock cycle in which a table write or a commit holds a clock-gate enable high. The enable register clears at once, and the gate model's check that the enable is stable while the clock is high stops the simulation, although the latch is closed and the gated clock does not glitch.

@@ -124,22 +124,25 @@ calibration, link receiver, e/gamma and tau finders, jet finder and readout,
 which hold only instances and wiring, are laid out as 36 sub-blocks (Layout,
 section 3, maps every module to its block). `make pnr-summary` elaborates
 `dbk_top` and fails, naming the module, when a module that holds logic of its
-own is in no block (Layout, section 2.2). Port delays are taken from the clock at one of
-the block's own registers, so an input fails hold after clock tree synthesis
-only where that register is clocked apart from the macros it feeds
-(`dbk_readout_buffer`, Known issues). The readout, whose 21 RAM macros need a
-die too large for one router run here, is laid out as its register block, job
-control and slot accounting, serializer and two RAM blocks.
+own is in no block (Layout, section 2.2). Port delays are taken from the clock
+at one of the block's own registers. The latency buffer macros are clocked
+later than any register, so the buffer takes its request on the falling edge
+and the request changes half a cycle away from the macros' sampling edge
+(Layout, section 4.1). The readout, whose 21 RAM macros need a die too large
+for one router run here, is laid out as its register block, job control and
+slot accounting, serializer and two RAM blocks.
 
 A unit's `rst_ni`, which the core reset synchronizer drives, is budgeted like
 any other input, the output minimum delay is -50 ps against an input minimum
 of 50 ps, and recovery and removal are checked from placement on (Layout,
-sections 1 and 1.1). `make pnr-summary` at the present tree gives 43 passed and
-1 failed: every block but the latency buffer (`dbk_readout_buffer`) has a row
+sections 1 and 1.1). Plain `make pnr` on a clean clone of commit 451b814 laid
+out the one block whose fingerprint had changed (`dbk_readout_copy`) and then
+passed `make pnr-summary`: 45 passed and 0 failed, and 52 of 52 modules with
+logic of their own in a block. Every block has a row
 whose layout-input fingerprint equals that of the tree, with every net routed,
 no DRC violation and no negative setup, hold, recovery or removal slack at
-either corner. The rows come from commits fab0860, 8cad738, b4e3e68, 56b0308
-and ea8168d, because the layouts take hours of this machine, so `make pnr`
+either corner. The rows come from commits fab0860, 8cad738, b4e3e68, 56b0308,
+ea8168d, c290bdf and 451b814, because the layouts take hours of this machine, so `make pnr`
 lays out only the blocks whose fingerprint has changed (Layout, sections 2.1
 and 4.3). The constraints bound every path between `pclk_i` and `clk_i` to one
 core period. In the routed `dbk_ctrl` the bridge crossings take at most
@@ -193,7 +196,8 @@ listed below.
 | `dbk_readout_regs` (readout registers) | 885 | 1728.3 / 1998.4 ps | 49.0 / 2.8 ps | 1983.4 / 2114.3 ps | 49.0 / 44.6 ps | fab0860 | `make pnr-dbk_readout_regs` |
 | `dbk_readout_derand` (derandomizer, with its 7 RAM macros) | 5,968 | 1629.5 / 1895.7 ps | 54.3 / 31.8 ps | no reset pins | no reset pins | 56b0308 | `make pnr-dbk_readout_derand` |
 | `dbk_readout_ser` (event serializer with its record buffer) | 24,746 | 1139.2 / 1571.8 ps | 39.3 / 13.2 ps | 2063.7 / 2141.2 ps | 39.3 / 38.6 ps | 56b0308 | `make pnr-dbk_readout_ser` |
-| `dbk_readout_buffer` (latency buffer, with its 14 RAM macros) | no layout | | | | | | `make pnr-dbk_readout_buffer` |
+| `dbk_readout_copy` (job control and slot accounting of the readout) | 1,158 | 1443.0 / 1565.2 ps | 35.5 / 8.2 ps | 2073.7 / 2163.1 ps | 35.5 / 42.2 ps | 451b814 | `make pnr-dbk_readout_copy` |
+| `dbk_readout_buffer` (latency buffer, falling-edge request stage and 14 RAM macros) | 11,367 | 541.5 / 725.0 ps | 146.3 / 121.3 ps | 854.3 / 837.5 ps | 1375.4 / 1403.2 ps | c290bdf | `make pnr-dbk_readout_buffer` |
 
 The synthesized small-build netlist of commit 2f60003 (`make synth-small`,
 684,309 cells, with the tau finder and 390 clock gates), started from X in
@@ -231,13 +235,14 @@ corruption). Its layouts declared every `rst_ni` false and held outputs to
 in a release.
 
 The tau finder with isolation, the first item of the later work, came after
-release 1.0 and is not released, because `dbk_readout_buffer` has no layout
-that passes (Known issues). Its RTL, reference model and tests are in the
+release 1.0 and is in no release. Its RTL, reference model and tests are in the
 tree, with the synthesis, layout and gate-level results above.
 
 ## Known issues
 
-- The latency buffer of the readout (`dbk_readout_buffer`, 14 RAM macros) has no layout that passes, so `make pnr-summary` fails for it and the tau finder is not released. Its write-data ports drive the macro pins with no register between, and after clock tree synthesis they miss hold: by 143.6 ps with separate clock trees for its flop and its macros, by 140.6 ps at best with hold repair allowed 60 % of the instances, and by 183.6 ps with one clock tree over all 15 sinks (`make pnr-dbk_readout_buffer`, commit ea8168d). After these three attempts the layout is left failing (Layout, section 4.1). A register stage on the write data inside the block is the likely fix and is not built. The job control and slot accounting in the body of `dbk_readout` belong to no layout block and are timed in `make synth` and `make synth-small` only.
+- The request into the falling-edge stage of the latency buffer has half a cycle (1389 ps) from the rising edge. Each layout block meets its own port budgets, but the sum of the record path from `dbk_out_fmt` through `dbk_readout_copy` into the stage is timed only in `make synth` and `make synth-small`, and the readout proofs replace the stage by a stand-in, so the stage itself is exercised in simulation only (Formal Proofs, section 1).
+- The derandomizer (`dbk_readout_derand`) still takes its request and write data straight from its ports. It passes hold because its port delays are taken from a macro clock pin, as it has no register; beside rising-edge registers clocked ahead of its macros, as in the latency buffer, those paths could miss hold.
+- The coverage check of `make pnr-summary` matches modules by name, so one laid-out instance stands for every instance of its module, including the core reset synchronizer of `dbk_top` (laid out inside `dbk_ctrl`) and instances with other parameters.
 - The core reset synchronizer of `dbk_top` and the reset tree from it to the `rst_ni` port of every unit belong to no layout block and are timed nowhere (Layout, section 1.1).
 - Port hold between blocks composes with no margin for clock skew between them, and a path from an input port straight to an output port, as in `dbk_top_glue`, has about 0 ps of hold slack by construction (Layout, section 5).
 - Of the ten mutant rows drawn over the lines changed for the tau finder, five are equivalent faults: rows 85, 87, 88 and 93 are proved equivalent and row 84 is waived, which brings the waived rows to two (rows 10 and 84). The draw cannot tell a branch of the other finder layer, or an elaboration check, from live logic, so hand rows 94 to 101 were added on tau-only lines of the total layer, the formatter, the serializer and the register decode (each killed by its unit test at seed 1). The ring sum and the isolation compare are shared by both layers and have no tau-only row, and the tau wiring of `dbk_top` has none, because the table's checks are unit tests and proofs. Row 90 is caught only by the assertion `slots_balance_a`, because `queued_o` of the serializer feeds that assertion alone.
