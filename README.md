@@ -108,13 +108,16 @@ Synthesis to ASAP7 (pre-layout, ideal clocks, 2778 ps clock) is described in
 Synthesis and Timing, section 4. `make synth` passes when setup slack is at
 least 556 ps at the slow corner, a fifth of the period left for wires, and
 positive at the fast corner. Hold slack is only reported there, because hold
-is closed after clock tree synthesis and signed off in `make pnr`. Both builds
-were synthesized at commit 2f60003 with the present RTL and constraints, as
-listed below.
+is closed after clock tree synthesis and signed off in `make pnr`. The default
+build was synthesized at commit b0bad2d, with the staged latency buffer and
+the readout copy block, and the small build at commit 2f60003, before them, as
+listed below. The paths into and out of the falling-edge stage of the latency
+buffer, across `dbk_out_fmt` and `dbk_readout_copy`, are among those timed in
+the default build.
 
 | Build | Cells (without macros) | Macros | Worst setup slack (slow) | Worst hold slack (fast) | Commit | Make target |
 |---|---|---|---|---|---|---|
-| Default, synthesized bottom up and timed as one design | 2,842,222 (tau finder and its sorter 414,780) | 68 | +994.9 ps (HT accumulator in `dbk_esums`), 36 % of the period | -6.4 ps (serializer register straight to `ro_tdata_o`, signed off in layout) | 2f60003 | `make synth` |
+| Default, synthesized bottom up and timed as one design | 2,843,938 | 68 | +994.9 ps (HT accumulator in `dbk_esums`), 36 % of the period | -6.4 ps (serializer register straight to `ro_tdata_o`, signed off in layout) | b0bad2d | `make synth` |
 | Small, synthesized bottom up and timed as one design | 684,309 | 33 | +1186.2 ps (pile-up densities in `dbk_pileup`) | -6.4 ps (the same output path) | 2f60003 | `make synth-small` |
 
 Layout (`make pnr`) takes the small build (4 x 8 core, 7 x 7 jets, 8 objects)
@@ -240,7 +243,7 @@ tree, with the synthesis, layout and gate-level results above.
 
 ## Known issues
 
-- The request into the falling-edge stage of the latency buffer has half a cycle (1389 ps) from the rising edge. Each layout block meets its own port budgets, but the sum of the record path from `dbk_out_fmt` through `dbk_readout_copy` into the stage is timed only in `make synth` and `make synth-small`, and the readout proofs replace the stage by a stand-in, so the stage itself is exercised in simulation only (Formal Proofs, section 1).
+- The request into the falling-edge stage of the latency buffer has half a cycle (1389 ps) from the rising edge. Each layout block meets its own port budgets, but the sum of the record path from `dbk_out_fmt` through `dbk_readout_copy` into the stage is timed only in `make synth` (met at commit b0bad2d) and `make synth-small` (not run since the stage was added), and the readout proofs replace the stage by a stand-in, so the stage itself is exercised in simulation only (Formal Proofs, section 1).
 - The derandomizer (`dbk_readout_derand`) still takes its request and write data straight from its ports. It passes hold because its port delays are taken from a macro clock pin, as it has no register; beside rising-edge registers clocked ahead of its macros, as in the latency buffer, those paths could miss hold.
 - The coverage check of `make pnr-summary` matches modules by name, so one laid-out instance stands for every instance of its module, including the core reset synchronizer of `dbk_top` (laid out inside `dbk_ctrl`) and instances with other parameters.
 - The core reset synchronizer of `dbk_top` and the reset tree from it to the `rst_ni` port of every unit belong to no layout block and are timed nowhere (Layout, section 1.1).
@@ -251,7 +254,7 @@ tree, with the synthesis, layout and gate-level results above.
 - The serializer holds a 28-word record buffer and a header register (about 1,900 flip-flops), and when the port is idle the first word of an event leaves one cycle later than it would without that buffer. The readout proof checks back-to-back events by induction only, because events of 30 or more words do not finish within its bound of 16 steps, and the event length and the place of the tau words are checked in simulation only.
 - The layout rows are made from several commits, several blocks at a time, because the layouts take hours at two to eight threads and up to 14.1 GB (`dbk_spy` at eight threads). Each row stands for the tree by its layout-input fingerprint (Layout, section 4.3), and records the versions of the flow and its tools. `dbk_spy` (14.1 GB), `dbk_jet_sum` (10.6), `dbk_jet_feed` (9.8), `dbk_readout_ser` (9.6) and `dbk_egamma_window` (8.6) run alone.
 - `make synth` reports hold slack of -6.4 ps at the fast corner, from the serializer's output register straight to the `ro_tdata_o` ports (0 levels), which are held to 50 ps after the clock. Hold is signed off after clock tree synthesis in `make pnr`, where the laid-out serializer closes hold at +13.2 ps at BC (Synthesis and Timing, section 5).
-- The default build is 2,842,222 cells before layout (`make synth`, commit 2f60003, with the tau finder), more than twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit, commit 034de3c), of which most are its 112,282 flip-flops and the inverters and buffers around them.
+- The default build is 2,843,938 cells before layout (`make synth`, commit b0bad2d, with the tau finder), more than twice the architecture's estimate. The calibration table on gated clocks is 531,839 cells (739,745 with a load multiplexer per bit, commit 034de3c), of which most are its 112,282 flip-flops and the inverters and buffers around them.
 - The gate-level checks run at zero delay without SDF. `make gate-top` needs 6 to 7.4 GB for its Verilator build. The clock-gate cell has a model of its own for the Verilator netlist builds. The platform model was given in its place by hand (`GATE_ICG`, a copy of the one cell) and gave identical logs, but no make target does that. The STOP tests read the run control through the hierarchy, which a netlist does not keep, so the gate-level build fails them, and `make gate-top` runs `small` and `spy_word_write` only.
 - The bridge proofs are bounded (43 and 32 steps), so `bridge` checks a successful response only at the last step of its bound. `bridge_ready` bounds an access without a core reset to 22 wait states at 50 steps, which reaches the first access after reset only, and assumes that units answer within three cycles and that `pclk_i` is no faster than `clk_i`. An access with the core in reset throughout is proved to end with PSLVERR within eight wait states. An access during which the core reset pulses is bounded only in simulation (256 cycles). Each bounded proof has a cover run that must reach the last step of its bound with every assumption in force. The sorter proof is bounded at 14 steps with E_T limited to its low three bits. The readout and lane-slot proofs replace the RAMs with free data, so record contents are not proved. No proof contains the calibration table. The clock-gate wrapper has a proof of its own (`clock_gate` in `make formal`, k-induction at depth 8), in which the test enable changes only at rising clock edges. Its register properties have no concurrent twin and are checked in simulation only by `unit-clock_gate_icarus`, which needs Icarus Verilog 13 because the Debian package (12.0) cannot read the wrapper.
 - Mutant proofs start registers that have no reset at 0 in both copies, and the row-5 miter uses a RAM model of its own (Mutants, section 2). Row 29 follows its line into the horizontal maximum of the jet seed with the renamed signals of that module. Some rows are first stopped by an assertion of the design or of a reference checker bound into the unit. At commit 0fd0b4d, before the reference checkers moved out of the RTL, every row was run once more with the design assertions off (`scripts/mutants.py run --no-design-asserts`, which now empties the checkers of `dv/checkers` too), and the test's own checks failed every copy that the first run killed. That run was not repeated on the release commit. The row-5 miter reads the emptied assertion header of its copy in that mode and proves the row equivalent as in the first run. Row 9 is then caught only by the testbench's limit on an APB transfer, because the faulty bridge never answers. For rows 59 and 61 the first failure is then a sorter property that the testbench binds in, and a rerun with a higher error limit showed the comparison with the reference failing too. Row 80 is caught by two cases of `unit-link_rx`, a candidate read across a lock drop and a link slip after a candidate, and each catches it alone. Both need a new marker matched within two cycles of the read, so a change to the timing of the read could hide it. For a crossing in flight at an ALIGN_LATENCY copy, `unit-link_rx` accepts the old or the new latency, because the specification leaves that open. No lane error, playback or disabled lane occurs in its ALIGN_LATENCY phase, and the top-level tests `top-align_faults` and `top-align_playback` cover those. No one-line fault flips the vertical tie order of the jet seed alone, so that order has no row of its own.
